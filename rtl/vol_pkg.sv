@@ -62,6 +62,9 @@ package vol_pkg;
   localparam int unsigned StrbW = DataW / 8;
   localparam int unsigned MaxBurst = 16;
 
+  // REs that a lane driver may have started but not yet delivered to vol_llr
+  localparam int unsigned LaneReInFlight = 4;
+
   localparam int unsigned JobSeqW = 4;
   localparam int unsigned TagW = 16;
   localparam int unsigned NscW = 12;
@@ -96,6 +99,7 @@ package vol_pkg;
   localparam int unsigned ShatW = 16;  // S6.10 unconstrained estimate
   localparam int unsigned ZW = 26;  // S16.10 decision-feedback target
   localparam int unsigned DfeW = 22;  // S12.10 decision-feedback slope
+  localparam int unsigned KappaW = 16;  // U5.11 decision-feedback gain
   localparam int unsigned ResW = 15;  // S9.6 lane residual
   localparam int unsigned ResFrac = 6;
   localparam int unsigned MetricW = 20;  // U16.4 metric and cost
@@ -423,6 +427,7 @@ package vol_pkg;
     logic [31:0] reserved;
     logic [CycW-1:0] cycles;
     logic [31:0] worst_pivot;  // U16.8 in bits 23:0
+    logic [15:0] reserved_pad;
     logic [15:0] whiten;
     logic [15:0] recoveries;
     logic [15:0] erasures;
@@ -509,7 +514,7 @@ package vol_pkg;
     vol_jobinfo_t job;
     logic half;
     logic [EstIdxW-1:0] n_est;
-    logic [EstIdxW-1:0] est_first;  // first estimate index of the group within the job
+    logic [NscW-1:0] est_first;  // first estimate index of the group within the job
     logic last_group;
     vol_glob_t glob;
   } vol_prep_cmd_t;
@@ -553,8 +558,7 @@ package vol_pkg;
     logic [5:0][1:0][LW-1:0] l_off;  // l21 l31 l32 l41 l42 l43, row index first
     logic [MaxLayers-1:0][IsqW-1:0] inv_m;  // 1/l_ii mantissa
     logic [MaxLayers-1:0][IsqExpW-1:0] inv_e;  // 1/l_ii exponent
-    logic [IsqW-1:0] kinv_m;  // kappa/l_22, exact mode Nt = 2
-    logic [IsqExpW-1:0] kinv_e;
+    logic [KappaW-1:0] kappa;  // U5.11 decision-feedback gain, exact mode Nt = 2
     logic [1:0][DfeW-1:0] dfe;  // kappa l_21 / l_22
   } vol_factor_t;
 
@@ -605,6 +609,7 @@ package vol_pkg;
     logic first_chunk;  // first RE of a group-symbol chunk
     logic last_chunk;  // last RE of a group-symbol chunk
     logic last_group;  // last RE of the group, releases the half
+    logic last_sym;  // RE of the group's last symbol, the last read of its entry
     logic last_job;  // last RE of the job
   } vol_re_tok_t;
 

@@ -1,0 +1,75 @@
+# Volery-MIMO build and test
+
+BUILD ?= build
+LOGS := $(BUILD)/logs
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+CC ?= gcc
+CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -fPIC
+
+include tools/tools.mk
+
+RTL_F := rtl/vol.f
+LAYOUT_F := rtl/vol_layout.f
+RTL_SV := $(shell grep -h '^rtl/.*\.sv$$' $(RTL_F) $(LAYOUT_F))
+FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv)
+
+MODEL_C := $(filter-out dv/model/test_model.c,$(wildcard dv/model/*.c))
+
+VERILATOR ?= verilator
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
+VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-O2 -j $(JOBS) -CFLAGS -O1
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab clean \
+	test-model test-python test-units test-top summary
+
+all: lint test elab
+
+# ---------------------------------------------------------------------------
+# Lint: Verilator and slang on each shipped build, Verible format
+# ---------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@echo "lint: Verilator on the full build"
+	$(VERILATOR_LINT) lint/verilator.vlt -f $(RTL_F) --top-module vol_top
+	@echo "lint: Verilator on the layout build"
+	$(VERILATOR_LINT) lint/verilator.vlt -f $(LAYOUT_F) --top-module vol_top_layout
+
+lint-slang:
+	@echo "lint: slang on the full build"
+	slang -q -f $(RTL_F) --top vol_top
+	@echo "lint: slang on the layout build"
+	slang -q -f $(LAYOUT_F) --top vol_top_layout
+
+lint-format:
+	@echo "lint: Verible format of $(words $(FORMAT_SV)) files"
+	verible-verilog-format --verify $(FORMAT_SV)
+
+# ---------------------------------------------------------------------------
+# Elaboration by the synthesis front end
+# ---------------------------------------------------------------------------
+
+elab:
+	@echo "elab: full build"
+	$(call elab_run,vol_top,$(RTL_F))
+	@echo "elab: layout build"
+	$(call elab_run,vol_top_layout,$(LAYOUT_F))
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+
+include dv/tests.mk
+
+test:
+	@rm -rf $(LOGS)
+	@mkdir -p $(LOGS)
+	-@$(MAKE) --no-print-directory -k test-model test-python test-units test-top
+	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,21 @@
++incdir+rtl
+rtl/vol_pkg.sv
+rtl/vol_rst_sync.sv
+rtl/vol_clk_gate.sv
+rtl/vol_ram_sp.sv
+rtl/vol_ram_1r1w.sv
+rtl/vol_csr.sv
+rtl/vol_mon.sv
+rtl/vol_seq.sv
+rtl/vol_dma.sv
+rtl/vol_ingest_float.sv
+rtl/vol_ingest.sv
+rtl/vol_gram.sv
+rtl/vol_isq.sv
+rtl/vol_chol.sv
+rtl/vol_chbuf.sv
+rtl/vol_mf.sv
+rtl/vol_llr.sv
+rtl/vol_trellis.sv
+rtl/vol_sweep.sv
+rtl/vol_top.sv

@@ -1,0 +1,2 @@
+-f rtl/vol.f
+rtl/vol_top_layout.sv
