@@ -1,0 +1,496 @@
+Architecture
+============
+
+Volery-MIMO detects one to four spatial layers on two to four receive
+antennas, QPSK to 256-QAM, and writes 8-bit extrinsic max-log LLRs. Software
+queues jobs over APB. The block fetches channel estimates, noise covariance,
+received samples and a priori LLRs over a 256-bit AXI4 master and raises one
+interrupt as jobs end. There is one clock (``clk_i``, 320 MHz on ASAP7) and one
+active-low asynchronous reset (``rst_ni``) whose release is synchronized inside
+the block.
+
+The ports, registers and memory layouts are given in ``doc/interface.rst``.
+This document gives the data flow, the schedule and every fixed-point rule that
+the RTL and the reference model share. The algorithms come from two papers,
+which are cited by title:
+
+* "Parallelism/Regularity-Driven MIMO Detection Algorithm Design" (the trellis
+  search with u states, v sub-nodes and p survivors, the threshold purge and
+  the reordered soft output).
+* "Low-Complexity High Throughput VLSI Architecture of Soft-Output ML MIMO
+  Detector" (the exact two-layer sweep with decision feedback, the shared
+  scalar products, the inverse square root by table and interpolation, and the
+  per-PAM minimum registers).
+
+Units and streams
+-----------------
+
+Units talk through valid/ready streams whose payloads are packed structs of
+``vol_pkg``. Inside a unit, fixed-latency pipelines are used, and a unit only
+accepts work it has room to finish. There is no global stall net.
+
+.. code-block:: text
+
+    APB -> vol_csr -> vol_seq -> vol_dma <-> AXI4
+                        |            |
+                        |            +-> group record, channel --> vol_ingest
+                        |            +-> samples ----------------> vol_ingest
+                        |            +-> a priori LLRs ----------> vol_llr
+                        v
+    prep:    vol_ingest -> vol_gram -> vol_chol -> vol_chbuf (one half)
+    detect:  vol_ingest -> vol_chbuf -> vol_gram -> vol_mf -> vol_llr (costs)
+                -> vol_trellis (lanes) <-> vol_sweep
+                -> vol_llr (minima, LLRs, packing) -> vol_dma
+    events:  every unit -> vol_mon -> vol_csr
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Function
+   * - vol_csr
+     - APB4 slave, registers, 16-entry job queue, descriptor check, error log, interrupt
+   * - vol_seq
+     - Splits jobs into groups, runs the schedule, issues memory commands and RE tokens, ends jobs in order
+   * - vol_dma
+     - AXI4 master, read streams with 16 bursts outstanding, LLR and status writes, abort and drain on errors
+   * - vol_ingest
+     - Exponent alignment, clip detection, noise level and its clamp
+   * - vol_gram
+     - Scaled channel and loaded Gram matrix per estimate, matched filter per RE
+   * - vol_chol
+     - Factors of every ordering, inverse pivots, decision-feedback constants, layer pivots, group constants
+   * - vol_chbuf
+     - Two halves of 48 estimate entries in single-port RAM, reused for every symbol of a group
+   * - vol_mf
+     - Substitution per RE and ordering, unconstrained estimate, decision-feedback target
+   * - vol_trellis
+     - The metric lanes and the trellis search around them
+   * - vol_sweep
+     - Exact-mode enumeration on the lanes with the decision-feedback slice
+   * - vol_llr
+     - Per-RE cost tables, per-PAM minima, LLR scaling, extrinsic output, packing
+   * - vol_mon
+     - Per-job and cumulative event counters, worst pivot, job cycle count
+
+Every RE carries its job fields (``vol_jobinfo_t``) from the token onwards, and
+``vol_chbuf`` attaches the group constants (``vol_grp_const_t``) and the
+estimate entry to the RE when it is read. Nothing downstream of the chbuf read
+is looked up by half index, so a half can be reused by the next group as soon
+as its last entry read has happened.
+
+Notation
+--------
+
+Formats are written ``Sa.b`` (signed) and ``Ua.b`` (unsigned) with ``a``
+integer bits, including the sign, and ``b`` fraction bits. Every value in the
+rules below is an integer holding the stated format. Products and sums are
+exact unless a rule rounds or saturates them, and the RTL sizes its
+intermediate words so that they never wrap.
+
+.. list-table:: Operators
+   :header-rows: 1
+
+   * - Operator
+     - Meaning
+   * - ``rnd(x, k)``
+     - For ``k > 0``, ``(x + 2^(k-1)) >> k`` with an arithmetic (floor) shift, so halves round up. For ``k <= 0``, ``x << -k``.
+   * - ``sat(x, W)``
+     - Clamp to the signed range ``[-2^(W-1), 2^(W-1) - 1]``.
+   * - ``usat(x, W)``
+     - Clamp to ``[0, 2^W - 1]``.
+   * - ``msb(x)``
+     - Position of the leading one of ``x > 0`` (``floor(log2 x)``).
+   * - ``x >>> k``
+     - Arithmetic (floor) shift right.
+
+A complex value is a pair (I, Q). The complex product ``x*y`` has real part
+``xI*yI - xQ*yQ`` and imaginary part ``xI*yQ + xQ*yI``. The product
+``conj(x)*y`` has real part ``xI*yI + xQ*yQ`` and imaginary part
+``xI*yQ - xQ*yI``. Where a complex product is rounded, each part is summed
+exactly and rounded once.
+
+Symbols and labels
+------------------
+
+A symbol of modulation order ``M`` carries ``q = log2 M`` bits ``b0 .. b(q-1)``
+in the order of TS 38.211, section 5.1. Its label is the integer whose bit
+``q-1`` is ``b0``, so label ``k`` has ``b_i = (k >> (q-1-i)) & 1``. The I axis
+carries ``b0, b2, b4, b6`` and the Q axis ``b1, b3, b5, b7``. Each axis is a
+PAM of ``L = sqrt(M)`` levels. Level index ``j`` (0 to ``L-1``) stands for the
+odd amplitude ``a_j = 2j - (L-1)``, and the bits of an axis map to its level by
+the TS 38.211 formula (``axis_level`` in ``vol_pkg``). The unit-energy symbol is
+``c_q * (aI + i aQ)`` with ``c_q = 1/sqrt(2(M-1)/3)``.
+
+.. list-table:: Constellation constants
+   :header-rows: 1
+
+   * - Modulation
+     - ``L``
+     - ``CQ = round(c_q * 2^16)``
+     - ``CQ2 = round(c_q^2 * 2^16)``
+     - ``CQINV = 1/c_q^2``
+   * - QPSK
+     - 2
+     - 46341
+     - 32768
+     - 2
+   * - 16-QAM
+     - 4
+     - 20724
+     - 6554
+     - 10
+   * - 64-QAM
+     - 8
+     - 10112
+     - 1560
+     - 42
+   * - 256-QAM
+     - 16
+     - 5026
+     - 386
+     - 170
+
+Metric
+------
+
+Write ``H`` for the channel, ``y`` for the received vector and ``N0`` for the
+noise level. With ``Hq = c_q H`` the symbols sit on the odd-integer grid, and
+the loaded Gram matrix is ``G = Hq^H Hq + N0 c_q^2 I``. For ordering ``t``
+with permutation ``P_t``, ``P_t^T G P_t = L_t^H L_t`` with ``L_t`` lower
+triangular and a positive real diagonal, and the targets are
+``c_t = L_t^-H P_t^T Hq^H y``. The metric of a symbol vector ``s`` (listed by
+depth) is::
+
+    D_t(s) = sum_i |sum_{j<=i} l_ij s_j - c_i|^2 / N0
+             + sum_layers beta(s_l) + sum_bits A_k
+
+with the bias ``beta(s) = c_q^2 ((L-1)^2 - aI^2 + (L-1)^2 - aQ^2)`` that removes
+the MMSE bias of the loading, and ``A_k = |L_A,k|`` when bit ``k`` disagrees
+with the sign of its a priori LLR and 0 otherwise. Up to a constant, ``D_t``
+equals the max-log metric ``|y - Hq s|^2 / N0 - x^T L_A / 2``. Depth 1 is the
+most projected layer and the last depth the least projected one.
+
+The metric is brought to LLR units without a divider. With ``N0 = m 4^e``
+(``1 <= m < 4``), the channel is scaled by ``2^-e`` and the matched filter by
+``4^-e``, so the lanes compute ``m D``. Costs enter multiplied by ``m``
+(bias) and ``K_in = m / LLR_SCALE`` (a priori), and ``vol_llr`` multiplies each
+metric difference by ``K_out = LLR_SCALE / m``.
+
+Fixed-point formats
+-------------------
+
+.. list-table:: Shared formats
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - ``vol_pkg`` width
+   * - Sample, channel and covariance mantissas
+     - S16.0 (diagonal of the covariance U16.0)
+     - ``SampleW``
+   * - Scaled channel ``Hs``
+     - S11.7
+     - ``HsW``
+   * - Loaded Gram entry ``g``, pivot ``d``
+     - S24.10
+     - ``GW``
+   * - Factor entry ``l``
+     - S14.10
+     - ``LW``
+   * - Matched filter ``b``
+     - S24.10
+     - ``BW``
+   * - Target ``c``
+     - S18.10
+     - ``CW``
+   * - Unconstrained estimate, symbol grid
+     - S6.10
+     - ``ShatW``
+   * - Decision-feedback target ``z0``
+     - S16.10
+     - ``ZW``
+   * - Decision-feedback slope ``dfe``
+     - S12.10
+     - ``DfeW``
+   * - Decision-feedback gain ``kappa``
+     - U5.11
+     - ``KappaW``
+   * - Factor times level, partial sum
+     - S19.10
+     - ``ProdW``
+   * - Lane residual
+     - S9.6
+     - ``ResW``
+   * - Metric and cost
+     - U16.4, saturating at ``2^20 - 1``
+     - ``MetricW``
+   * - Inverse square root mantissa
+     - U1.16 with a signed power-of-two exponent
+     - ``IsqW``, ``IsqExpW``
+   * - Noise level mantissa ``m`` and exponent ``e``
+     - U2.14, signed
+     - ``N0MantW``, ``N0ExpW``
+   * - ``mcq2 = m c_q^2``
+     - U2.16
+     - ``Mcq2W``
+   * - ``K_in``
+     - U6.12
+     - ``KinW``
+   * - ``K_out``
+     - U4.14
+     - ``KoutW``
+   * - Layer pivot
+     - U16.8
+     - ``PivotW``
+   * - LLRs
+     - S8.0, symmetric range -127 to 127
+     - ``LlrW``
+
+Inverse square root
+-------------------
+
+Every square root, reciprocal and division of the datapath is built from one
+function. For an integer ``X > 0`` holding ``X 2^-F``, ``tofloat(X, F)``
+returns the mantissa ``mant`` (U2.14, ``2^14 <= mant < 2^16``) and exponent
+``k`` with ``X 2^-F`` approximately ``mant 2^-14 4^k``::
+
+    k    = floor((msb(X) - F) / 2)
+    s    = 14 - F - 2k
+    mant = X << s              when s >= 0
+    mant = X >> -s             when s < 0 (truncating)
+
+``isq(X, F)`` returns ``(y, k)`` with ``1/sqrt(X 2^-F)`` approximately
+``y 2^(-16-k)``, where ``(mant, k) = tofloat(X, F)`` and ``y = ISQ(mant)``::
+
+    i = mant >> 9              (32 to 127)
+    f = mant & 511
+    y = T[i] + (((T[i+1] - T[i]) * f) >>> 9)
+
+The table ``T`` has 97 entries, ``T[i] = round(2^16 sqrt(32 / i))`` for
+``i = 32 .. 128``, so ``T[32] = 65536`` and ``T[128] = 32768``. It is a
+generated constant (``rtl/vol_isq_table.svh``, generator
+``scripts/gen_isq_table.py``). A reciprocal is the square of ``y``: with
+``(y, k) = isq(X, F)``, ``r = rnd(y * y, 16)`` is U1.16 and
+``1/(X 2^-F)`` is approximately ``r 2^(-16-2k)``.
+
+Ingest
+------
+
+Per group, the channel exponent ``e_h``, covariance exponent ``e_R`` and symbol
+exponents ``e_y[s]`` come from the group record. Samples are aligned to the
+channel exponent. With ``d = e_y[s] - e_h``, each sample component ``v``
+becomes ``sat(v << d, 16)`` when ``d >= 0`` and ``v >>> -d`` when ``d < 0``.
+An RE is clipped when any component of an active antenna (``r < NR``) has
+``|v| >= CLIP_LEVEL`` as read, or saturates in the alignment.
+
+The noise level is the mean of the covariance diagonal in units of the squared
+channel mantissa::
+
+    t = R00 + ... + R(NR-1)(NR-1)                  (U18.0)
+    p = t * RCP[NR]   RCP[2] = 32768, RCP[3] = 21845, RCP[4] = 16384
+    (m_n, e_n) = tofloat(p, 16 + 2 e_h - e_R)
+    (m_f, e_f) = tofloat(N0_FLOOR, 8)
+
+When ``p = 0`` or ``(e_n, m_n) < (e_f, m_f)`` in lexicographic order, the
+noise level is clamped to ``(m, e) = (m_f, e_f)`` and the group is flagged and
+counted. Otherwise ``(m, e) = (m_n, e_n)``. Because ``N0_FLOOR >= 1`` (1/256
+LSB squared) and the covariance fits 16 bits, ``e`` stays within -4 to 16.
+
+In this release the whitening matrix is the identity. The noise covariance
+off-diagonal entries are read and ignored. ``doc/known_issues.rst`` lists the
+whitening rules that are planned.
+
+Gram and matched filter
+-----------------------
+
+Once per group, ``vol_gram`` and ``vol_chol`` form::
+
+    mcq2 = rnd(m * CQ2, 14)                        (U2.16)
+    load = rnd(mcq2, 6)                            (S24.10)
+
+Per estimate, for ``r < NR`` and ``l < NT`` (other entries are zero)::
+
+    Hs(r,l) = sat(rnd(h(r,l) * CQ, 9 + e), 18)     per component, S11.7
+    g_kk = sat(rnd(sum_r |Hs(r,k)|^2, 4) + load, 34)
+    g_kl = sat(rnd(sum_r conj(Hs(r,k)) * Hs(r,l), 4), 34)    k < l, per part
+
+``Hs`` saturates when ``|h| c_q / sqrt(N0)`` reaches 1024, that is at an
+entry SNR of about 60 dB. Software keeps ``N0_FLOOR`` high enough to avoid it.
+
+Per RE, with the aligned samples ``y(r)``::
+
+    b_l = sat(rnd(sum_r conj(Hs(r,l)) * y(r), e - 3), 34)   per part, S24.10
+
+Factors
+-------
+
+The orderings are fixed per mode and ``NT``. Each layer is the reference of
+exactly one ordering, and its LLRs come only from that ordering.
+
+.. list-table:: Orderings (depth 1 first)
+   :header-rows: 1
+
+   * - Mode, ``NT``
+     - Orderings
+     - Reference layer
+   * - exact, 1
+     - (0)
+     - depth 1
+   * - exact, 2
+     - (0,1), (1,0)
+     - depth 1, the other layer is sliced at depth 2
+   * - trellis, 1
+     - (0)
+     - depth 1
+   * - trellis, 2
+     - (0,1), (1,0)
+     - last depth
+   * - trellis, 3
+     - (0,1,2), (0,2,1), (1,2,0)
+     - last depth
+   * - trellis, 4
+     - (0,1,2,3), (0,1,3,2), (2,3,0,1), (2,3,1,0)
+     - last depth
+
+For ordering ``t`` with layers ``pi_1 .. pi_n`` (``n = NT``), the working matrix
+``A`` starts as ``A_ij = G[pi_i][pi_j]`` (with ``G[k][l] = conj(g_lk)`` for
+``k > l``). The factor is built from the last depth up::
+
+    for j = n down to 1:
+        d_j          = max(A_jj, load)
+        (im_j, ie_j) = isq(d_j, 10)
+        l_jj         = sat(rnd(d_j * im_j, 16 + ie_j), 24)
+        l_ji         = sat(rnd(A_ji * im_j, 16 + ie_j), 24)   for i < j, per part
+        A_ab         = sat(A_ab - rnd(conj(l_ja) * l_jb, 10), 34)   for b <= a < j
+
+The floor at ``load`` keeps every pivot positive when rounding would push a
+Schur complement below the loading, which the exact arithmetic never does.
+``(im_j, ie_j)`` is stored as the inverse pivot of depth ``j``. Orderings that
+share depths 1 and 2 (the pairs at ``NT = 4``) or depth 1 (the first two at
+``NT = 3``) take the shared rows and their inverse pivots from the first
+ordering of the pair.
+
+Exact mode at ``NT = 2`` adds, per ordering, the gain that undoes the MMSE
+shrink of the sliced layer. With ``w = d_2 - load`` (``d_2`` is the first
+pivot computed)::
+
+    kappa = 32768                                   when 16 w <= d_2
+    kappa = min(max(rnd(d_2 * rw, 15 + 2 kw), 2048), 32768)   otherwise
+            where (yw, kw) = isq(w, 10) and rw = rnd(yw * yw, 16)
+    v     = rnd(l_21 * im_2, 16 + ie_2)             per part
+    dfe   = sat(rnd(v * kappa, 11), 22)             per part
+
+The pivot of layer ``k`` is ``pi_k = 1/(mcq2 [G^-1]_kk)``, which is one plus
+the post-MMSE SINR. For ``NT <= 2`` the layer is at depth 1 of its own
+ordering, so ``pi_k = d_1 / mcq2`` with ``d_1`` the last pivot of that
+ordering::
+
+    (ym, km) = isq(m, 14),  rm = rnd(ym * ym, 16)
+    pi_k = usat(rnd(d_1 * rm * CQINV, 18), 24)      (U16.8)
+
+A layer is erased when ``pi_k < PIVOT_FLOOR``. The estimate reports the
+number of erased layers and its least pivot to ``vol_mon``.
+
+The group constants are formed once per group::
+
+    (ys, ks) = isq(LLR_SCALE, 4),  rs = rnd(ys * ys, 16)
+    K_in  = usat(rnd(m * rs, 18 + 2 ks), 18)        (U6.12)
+    K_out = usat(rnd(LLR_SCALE * rm, 6), 18)        (U4.14)
+
+Substitution
+------------
+
+Per RE and ordering, with ``b'_i = b[pi_i]``, the targets are found from the
+last depth up and the unconstrained estimate from depth 1 down::
+
+    c_n  = sat(rnd(b'_n * im_n, 16 + ie_n), 28)
+    c_i  = sat(rnd(t_i * im_i, 16 + ie_i), 28)
+           t_i = sat(rnd(b'_i 2^10 - sum_{k>i} conj(l_ki) * c_k, 10), 34)
+
+    sh_1 = sat(rnd(c_1 * im_1, 16 + ie_1), 16)
+    sh_i = sat(rnd(u_i * im_i, 16 + ie_i), 16)
+           u_i = sat(rnd(c_i 2^10 - sum_{k<i} l_ik * sh_k, 10), 34)
+
+The nearest level of ``sh`` per axis is ``a = 2 (sh >>> 11) + 1`` clamped to
+``[-(L-1), L-1]``. In exact mode at ``NT = 2`` the decision-feedback target
+is::
+
+    u  = sat(rnd(c_2 * im_2, 16 + ie_2), 26)        per part
+    z0 = sat(rnd(u * kappa, 11), 26)                per part
+
+Cost tables
+-----------
+
+Per RE, layer ``l < NT``, axis and level ``j < L``, ``vol_llr`` builds::
+
+    bias  = rnd(mcq2 * ((L-1)^2 - a_j^2), 12)
+    w_b   = rnd(|la_b| * K_in, 8)                   per bit of the layer
+    prior = sum over the axis bits b of w_b where (la_b > 0 and bit b of
+            level j is 1) or (la_b < 0 and bit b of level j is 0)
+    cost  = usat(bias + prior, 20)
+
+``la_b`` is the a priori byte of the bit (``|-128| = 128``). When
+``APRIORI_EN = 0`` every ``w_b`` is 0. Costs of levels ``j >= L`` are 0.
+
+Lanes
+-----
+
+A lane evaluates one extended path per cycle. The pass broadcasts the target
+``c`` of its depth, the table ``ltab[j] = l_dd * a_j`` (exact, S19.10) of the
+depth's diagonal entry and the cost tables of the depth's layer. Each lane has
+a parent metric, a partial sum ``part`` (S19.10, complex) and the level pair
+``(jI, jQ)`` of the symbol it tries::
+
+    rI     = ltab[jI] + partI - cI
+    rQ     = ltab[jQ] + partQ - cQ
+    eI, eQ = sat(rnd(rI, 4), 15), sat(rnd(rQ, 4), 15)
+    metric = usat(parent + usat(rnd(eI^2 + eQ^2, 8), 20)
+                  + cost_I[jI] + cost_Q[jQ], 20)
+
+A saturated metric never becomes a minimum while an unsaturated one exists,
+because every other term only adds.
+
+Exact mode
+----------
+
+The lanes enumerate every level pair of the reference layer of an ordering.
+Lane results are indexed on a grid: grid index ``g = 16 jI + jQ``, and pass
+``p`` of a depth carries grid indices ``p*LANES`` to ``(p+1)*LANES - 1`` with
+``LANES`` the lane count of the build. With 256 lanes every modulation takes
+one pass per depth. Grid entries with ``jI >= L`` or ``jQ >= L`` are unused,
+their lanes are idle and their results read as the saturated metric. At
+``NT = 1`` the metric of a level pair is one lane evaluation at depth 1 with a
+zero parent and zero partial sum. At ``NT = 2`` a second pass evaluates depth 2
+with the other layer sliced by decision feedback. For the level pair ``(jI, jQ)`` with amplitudes
+``(aI, aQ)`` and ``s = aI + i aQ``::
+
+    m1   = lane(parent 0, part 0, (jI, jQ), depth 1)
+    z    = z0 - dfe * s                               (exact, complex)
+    a2   = 2 (z >>> 11) + 1 per part, clamped to [-(L-1), L-1]
+    part = l_21 * s                                   (exact, complex)
+    m2   = lane(parent m1, part, levels of a2, depth 2)
+
+The final metric of the level pair is ``m2``. Without a priori input the slice
+finds the exact minimum over the other layer, so the LLRs are exact max-log on
+the fixed-point metric. With a priori input the slice ignores the prior of the
+sliced layer (``doc/known_issues.rst`` lists the consequence).
+
+LLR output
+----------
+
+For the reference layer ``l`` of an ordering, ``vol_llr`` keeps per-PAM
+minima over the final metrics ``D(jI, jQ)``: ``minI[j]`` is the least metric
+with ``jI = j`` and ``minQ[j]`` the least with ``jQ = j``, merged over passes.
+For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
+
+    delta = min over levels j whose bit b is 1 of min[j]
+            - min over levels j whose bit b is 0 of min[j]
+    x     = rnd(delta * K_out, 18)
+    x     = x - la_b                                  when APRIORI_EN = 1
+    x     = sign(x) (|x| >> CLIP_SHIFT)               when the RE is clipped
+    llr   = 0 when layer l is erased, else min(max(x, -127), 127)
+
+A positive LLR favours 0. An RE yields ``NT q`` bytes, layer 0 first, each
+layer in bit order ``b0 .. b(q-1)``. The per-PAM minima give the same value as
+the minimum over every symbol whose bit ``b`` has the given value.

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second reading of the plan added five
+more cases (R2-1 to R2-5). The table gives each failing case, its severity, the
+fix or the reason for none, and the test or run that covers it. A test named
+as "planned" does not exist yet, and its finding is open until it runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - high
+     - The loaded Gram matrix makes the search MMSE-extended. With one layer,
+       256-QAM, ``|h|^2/N0 = 10`` and a noise-free symbol at I level 15, the
+       unconstrained estimate is 13.64 and the b6 LLR favours level 13.
+     - A per-level bias cost ``mcq2 ((L-1)^2 - a^2)`` enters the cost tables,
+       and the decision-feedback target is scaled by ``kappa``.
+     - ``test_model`` outer-point case per modulation; top-level outer-point
+       test planned.
+   * - DR-2
+     - high
+     - Factors scaled by ``2^-e`` with an unscaled matched filter collapse the
+       decisions inward when ``N0 = 1/16``.
+     - The matched filter is scaled by ``4^-e``, so targets and metrics are in
+       lane units.
+     - Random jobs with N0 swept over eight powers of four (planned).
+   * - DR-3
+     - medium
+     - Linear-mode metrics in LLR units are scaled again by ``K_out``.
+     - Linear metrics are formed in ``m D`` units like the lanes.
+     - Linear mode is not built (``doc/known_issues.rst``).
+   * - DR-4
+     - medium
+     - Trellis minima taken over all orderings mix metrics with different
+       rounding, so the exhaustive comparison passes by construction.
+     - A layer's LLRs come only from its reference ordering, and the
+       exhaustive reference uses that ordering's metric.
+     - Trellis mode is not built (``doc/known_issues.rst``).
+   * - DR-5
+     - high
+     - A reset with bursts outstanding while the memory is not reset lets stale
+       beats corrupt the next job.
+     - ``rst_ni`` is also the reset of both bus interfaces, and the memory must
+       be reset with the block.
+     - Top-level reset test (planned).
+   * - DR-6
+     - high
+     - After a bus error the job stops issuing, detection waits for samples
+       that never come, and the queue stops.
+     - Remaining records are delivered zero-filled and poisoned, writes are
+       dropped, and the job ends at its normal time with its code.
+     - ``tb_dma`` error cases; top-level bus error test (planned).
+   * - DR-7
+     - high
+     - Job-end state looked up by chbuf half is overwritten by the next-but-one
+       job, and a malformed job either ends out of order or delays the next
+       preparation.
+     - A job sequence number on every command and an in-order job-end FIFO as
+       deep as the queue. A malformed job takes no group.
+     - Top-level stream and malformed tests (planned).
+   * - DR-8
+     - high
+     - A drain at every group boundary costs 5.33 cycles per RE at one symbol.
+     - No drain between groups. Every item carries its job fields, and a half is
+       released after its last read.
+     - Throughput test at NSYM 1, 2 and 14 (planned).
+   * - DR-9
+     - high
+     - Preparation at 8 cycles per estimate caps a density-1, one-symbol job at
+       8 cycles per RE.
+     - Preparation takes one estimate (both orderings) per 4 cycles at
+       ``NT <= 2``.
+     - Throughput test at densities 1, 2 and 4 (planned).
+   * - DR-10
+     - high
+     - The 4.5 cycles/RE target measured over a stream hides the head and tail
+       of a single job (about 4.76 cycles/RE alone).
+     - Not adopted as the definition. The target is measured over 16
+       back-to-back jobs, and the single-job time is reported beside it.
+     - Use-case-1 throughput test (planned).
+   * - DR-11
+     - medium
+     - An LLR unit taking 16 candidates per cycle needs 64 cycles per RE at
+       four layers and 256-QAM.
+     - Per-PAM minima are taken from every lane's metric in each cycle.
+     - Trellis throughput test (planned, trellis not built).
+   * - DR-12
+     - medium
+     - A (4,4,4) slot of 16 cycles leaves no margin against the target.
+     - The slot is its 12 lane passes.
+     - Trellis throughput test (planned, trellis not built).
+   * - DR-13
+     - medium
+     - ``N0_FLOOR = 0`` with a zero covariance gives ``N0 = 0`` and no scale.
+     - ``N0_FLOOR`` and ``COV_LOAD`` have hardware minimums above zero.
+     - Top-level register test writes 0 to both (planned).
+   * - R2-1
+     - high
+     - Two-layer exact mode with a strong prior on the sliced layer: the slice
+       picks the wrong level, and the LLR favours -1 by 11.0 where exact
+       max-log favours +1 by 8.0.
+     - Not fixed. The slice ignores the prior of the sliced layer, as
+       specified. Listed in ``doc/known_issues.rst``.
+     - Directed case against the double-precision detector (planned).
+   * - R2-2
+     - high
+     - With a zero covariance the whitening gain undoes the N0 clamp, so LLRs
+       are 65 times too confident.
+     - When the clamp acts, the difference to the floor will be added to the
+       covariance diagonal before whitening. The whitening is not built.
+     - Stress job with zero covariance (planned with the whitening).
+   * - R2-3
+     - high
+     - A group's context is overwritten by the next-but-one group while its
+       last REs are still in the pipeline, so their LLRs use the wrong scale.
+     - Job fields travel with every RE and the group constants are attached at
+       the chbuf read, so nothing downstream is looked up by half.
+     - Three one-group jobs with different LLR scales under slow writes
+       (planned).
+   * - R2-4
+     - high
+     - A rounded covariance that is not positive definite makes a whitening
+       pivot negative.
+     - Whitening pivots will be floored at the loading, with a flag and a
+       counter. The whitening is not built.
+     - Directed covariance case (planned with the whitening).
+   * - R2-5
+     - high
+     - Groups of 48 and 12 subcarriers alternating at one symbol make detection
+       wait 144 cycles per pair of groups.
+     - Under study in the sequencer (see ``doc/known_issues.rst``).
+     - Throughput test with NSC = 60, NSYM = 1, density 1 (planned).

@@ -1,0 +1,54 @@
+Known issues
+============
+
+This list holds every feature that is not built yet, every target that is not
+met or not measured, every test that fails, and every weakness found by
+reasoning. Each entry gives the reason.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Trellis search
+     - ``vol_trellis`` holds the metric lanes only. A trellis-mode job is
+       accepted by the descriptor check but its detection is not built, and
+       its fixed-point rules (purge threshold, best-p selection and its
+       tie-break order, recovery) are not yet specified.
+   * - Linear mode
+     - Not built and not specified in fixed point. The linear estimate and its
+       SINR are driven to zero by ``vol_mf``.
+   * - Noise whitening
+     - The whitening matrix is the identity, and the off-diagonal covariance
+       is ignored. Two rules are planned for it: when the N0 clamp acts, the
+       difference to the floor is added to the covariance diagonal before the
+       factorization, and every whitening pivot is floored at the loading
+       ``delta`` with a flag and the ``CNT_WHITEN`` counter.
+   * - Layer pivots at three and four layers
+     - Specified and computed for ``NT <= 2`` only.
+   * - Coverage, formal proofs, mutants, layout
+     - The ``coverage``, ``formal``, ``mutants``, ``synth`` and ``pnr`` make
+       targets do not exist yet.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reason
+   * - Exact mode with a strong prior on the sliced layer
+     - The decision-feedback slice ignores the prior of the sliced layer. With
+       two layers, a strong prior on the sliced layer can flip a correct LLR of
+       the reference layer (design review case R2-1). A slice against
+       prior-aware thresholds is the planned fix.
+   * - Scaled channel saturation
+     - ``Hs`` saturates when an entry's SNR reaches about 60 dB, which bends
+       the decision regions. Software must keep ``N0_FLOOR`` high enough for
+       the channel's scale.
