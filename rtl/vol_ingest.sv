@@ -3,40 +3,489 @@
 module vol_ingest
   import vol_pkg::*;
 #(
+    // The sizes of this unit do not depend on the configuration
+    // verilator lint_off UNUSEDPARAM
     parameter vol_cfg_t Cfg = VolCfgDefault
+    // verilator lint_on UNUSEDPARAM
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic prep_valid_i,
-    output logic prep_ready_o,
-    input vol_prep_cmd_t prep_i,
-    input logic grp_valid_i,
-    output logic grp_ready_o,
-    input vol_rd_rec_t grp_i,
-    input logic ch_valid_i,
-    output logic ch_ready_o,
-    input vol_rd_rec_t ch_i,
-    output logic hdr_valid_o,
-    input logic hdr_ready_i,
-    output vol_grp_hdr_t hdr_o,
-    output logic est_valid_o,
-    input logic est_ready_i,
-    output vol_est_raw_t est_o,
-    input logic tok_valid_i,
-    output logic tok_ready_o,
-    input vol_re_tok_t tok_i,
-    input logic y_valid_i,
-    output logic y_ready_o,
-    input vol_rd_rec_t y_i,
-    output logic re_valid_o,
-    input logic re_ready_i,
-    output vol_re_t re_o,
-    output logic clip_valid_o,
-    output logic [JobSeqW-1:0] clip_jseq_o,
-    output logic clamp_valid_o,
-    output logic [JobSeqW-1:0] clamp_jseq_o,
-    output logic whiten_valid_o,
-    output logic [JobSeqW-1:0] whiten_jseq_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                prep_valid_i,
+    output logic                prep_ready_o,
+    input  vol_prep_cmd_t       prep_i,
+    input  logic                grp_valid_i,
+    output logic                grp_ready_o,
+    // Records carry routing fields that only the assertions read
+    // verilator lint_off UNUSEDSIGNAL
+    input  vol_rd_rec_t         grp_i,
+    input  logic                ch_valid_i,
+    output logic                ch_ready_o,
+    input  vol_rd_rec_t         ch_i,
+    output logic                hdr_valid_o,
+    input  logic                hdr_ready_i,
+    output vol_grp_hdr_t        hdr_o,
+    output logic                est_valid_o,
+    input  logic                est_ready_i,
+    output vol_est_raw_t        est_o,
+    input  logic                tok_valid_i,
+    output logic                tok_ready_o,
+    input  vol_re_tok_t         tok_i,
+    input  logic                y_valid_i,
+    output logic                y_ready_o,
+    input  vol_rd_rec_t         y_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                re_valid_o,
+    input  logic                re_ready_i,
+    output vol_re_t             re_o,
+    output logic                clip_valid_o,
+    output logic [JobSeqW-1:0]  clip_jseq_o,
+    output logic                clamp_valid_o,
+    output logic [JobSeqW-1:0]  clamp_jseq_o,
+    output logic                whiten_valid_o,
+    output logic [JobSeqW-1:0]  whiten_jseq_o
 );
+
+  localparam int unsigned TraceW = CovDiagW + 2;
+  localparam int unsigned NoiseW = TraceW + 16;
+  localparam int unsigned CtxDepth = 4;
+  localparam int unsigned CtxPtrW = $clog2(CtxDepth);
+
+  // Exponents and clip level of one group, kept until its first RE
+  typedef struct packed {
+    logic [ExpW-1:0] exp_ch;
+    logic [MaxSym-1:0][ExpW-1:0] exp_sym;
+    logic [14:0] clip_level;
+  } group_ctx_t;
+
+  typedef enum logic [2:0] {
+    PrepIdle,
+    PrepRecord,
+    PrepNoise,
+    PrepNormalize,
+    PrepHeader,
+    PrepEstimates
+  } prep_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Preparation: group record and noise level
+  // ---------------------------------------------------------------------------
+
+  prep_state_e prep_state_q;
+  // The covariance loading and the clip shift are read by later units
+  // verilator lint_off UNUSEDSIGNAL
+  vol_prep_cmd_t cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic rec_half_q;
+  logic [DataW-1:0] rec_low_q;
+  logic rec_poisoned_q;
+  // The off-diagonal covariance feeds the whitening, which is not built
+  // verilator lint_off UNUSEDSIGNAL
+  vol_grp_rec_t rec_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NoiseW-1:0] noise_q;
+  logic signed [7:0] noise_frac_q;
+  logic [N0MantW-1:0] n0_m_q;
+  logic signed [N0ExpW-1:0] n0_e_q;
+  logic clamp_q;
+  logic [EstIdxW-1:0] est_count_q;
+  logic ch_second_q;
+  logic [DataW-1:0] ch_low_q;
+  logic ch_poisoned_q;
+
+  // Parse the two halves of the record
+  vol_grp_rec_t rec_parsed;
+  logic [2*DataW-1:0] rec_bytes;
+
+  assign rec_bytes = {grp_i.data, rec_low_q};
+
+  always_comb begin
+    rec_parsed = '0;
+    for (int r = 0; r < MaxAnt; r++) begin
+      rec_parsed.cov_diag[r] = rec_bytes[16*r+:16];
+    end
+    for (int o = 0; o < 6; o++) begin
+      rec_parsed.cov_off[o][0] = rec_bytes[64+32*o+:16];
+      rec_parsed.cov_off[o][1] = rec_bytes[64+32*o+16+:16];
+    end
+    rec_parsed.exp_ch  = rec_bytes[256+:4];
+    rec_parsed.exp_cov = rec_bytes[260+:4];
+    for (int s = 0; s < MaxSym; s++) begin
+      rec_parsed.exp_sym[s] = rec_bytes[264+4*s+:4];
+    end
+  end
+
+  // Sum the active diagonal
+  logic [TraceW-1:0] trace;
+
+  always_comb begin
+    trace = '0;
+    for (int r = 0; r < MaxAnt; r++) begin
+      if (r < int'(cmd_q.job.nr)) begin
+        trace = trace + TraceW'(rec_q.cov_diag[r]);
+      end
+    end
+  end
+
+  // Reciprocal of the antenna count
+  logic [15:0] nr_recip;
+
+  always_comb begin
+    unique case (cmd_q.job.nr)
+      3'd2: nr_recip = 16'd32768;
+      3'd3: nr_recip = 16'd21845;
+      default: nr_recip = 16'd16384;
+    endcase
+  end
+
+  // Normalize noise and floor to m 4^e
+  logic [N0MantW-1:0] noise_m;
+  logic signed [N0ExpW-1:0] noise_e;
+  logic noise_zero;
+  logic [N0MantW-1:0] floor_m;
+  logic signed [N0ExpW-1:0] floor_e;
+  logic floor_zero;
+
+  vol_ingest_float #(
+      .InW(NoiseW)
+  ) u_noise_float (
+      .value_i(noise_q),
+      .frac_i (noise_frac_q),
+      .mant_o (noise_m),
+      .exp_o  (noise_e),
+      .zero_o (noise_zero)
+  );
+
+  vol_ingest_float #(
+      .InW(NoiseW)
+  ) u_floor_float (
+      .value_i(NoiseW'(cmd_q.glob.n0_floor)),
+      .frac_i (8'sd8),
+      .mant_o (floor_m),
+      .exp_o  (floor_e),
+      .zero_o (floor_zero)
+  );
+
+  logic below_floor;
+
+  assign below_floor = noise_zero || (noise_e < floor_e) || ((noise_e == floor_e) && (noise_m < floor_m));
+
+  // Step the group preparation
+  logic ctx_push;
+  logic ctx_full;
+
+  assign prep_ready_o = (prep_state_q == PrepIdle) && !ctx_full;
+  assign grp_ready_o  = (prep_state_q == PrepRecord);
+  assign ctx_push     = (prep_state_q == PrepHeader) && hdr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_state_q <= PrepIdle;
+      cmd_q <= '0;
+      rec_half_q <= 1'b0;
+      rec_poisoned_q <= 1'b0;
+      est_count_q <= '0;
+      clamp_q <= 1'b0;
+    end else begin
+      unique case (prep_state_q)
+        PrepIdle: begin
+          if (prep_valid_i && prep_ready_o) begin
+            cmd_q <= prep_i;
+            rec_half_q <= 1'b0;
+            rec_poisoned_q <= 1'b0;
+            prep_state_q <= PrepRecord;
+          end
+        end
+        PrepRecord: begin
+          if (grp_valid_i) begin
+            rec_poisoned_q <= rec_poisoned_q | grp_i.poisoned;
+            rec_half_q <= 1'b1;
+            if (rec_half_q) begin
+              prep_state_q <= PrepNoise;
+            end
+          end
+        end
+        PrepNoise: begin
+          prep_state_q <= PrepNormalize;
+        end
+        PrepNormalize: begin
+          clamp_q <= below_floor;
+          prep_state_q <= PrepHeader;
+        end
+        PrepHeader: begin
+          if (hdr_ready_i) begin
+            est_count_q <= '0;
+            prep_state_q <= (cmd_q.n_est == '0) ? PrepIdle : PrepEstimates;
+          end
+        end
+        PrepEstimates: begin
+          if (est_valid_o && est_ready_i) begin
+            est_count_q <= est_count_q + 1'b1;
+            if (est_count_q == cmd_q.n_est - 1'b1) begin
+              prep_state_q <= PrepIdle;
+            end
+          end
+        end
+        default: prep_state_q <= PrepIdle;
+      endcase
+    end
+  end
+
+  // Hold the record and the noise datapath
+  always_ff @(posedge clk_i) begin
+    if (prep_state_q == PrepRecord && grp_valid_i) begin
+      if (!rec_half_q) begin
+        rec_low_q <= grp_i.data;
+      end else begin
+        rec_q <= rec_parsed;
+      end
+    end
+    if (prep_state_q == PrepNoise) begin
+      noise_q <= NoiseW'(trace) * NoiseW'(nr_recip);
+      noise_frac_q <= 8'sd16 + 8'(signed'({1'b0, rec_q.exp_ch, 1'b0})) - 8'(signed'({1'b0, rec_q.exp_cov}));
+    end
+    if (prep_state_q == PrepNormalize) begin
+      n0_m_q <= below_floor ? floor_m : noise_m;
+      n0_e_q <= below_floor ? floor_e : noise_e;
+    end
+  end
+
+  // Emit the group header
+  assign hdr_valid_o = (prep_state_q == PrepHeader);
+
+  always_comb begin
+    hdr_o = '0;
+    hdr_o.job = cmd_q.job;
+    hdr_o.half = cmd_q.half;
+    hdr_o.n_est = cmd_q.n_est;
+    hdr_o.n0_m = n0_m_q;
+    hdr_o.n0_e = n0_e_q;
+    hdr_o.clamp = clamp_q;
+    hdr_o.exp_ch = rec_q.exp_ch;
+    hdr_o.exp_sym = rec_q.exp_sym;
+    hdr_o.pivot_floor = cmd_q.glob.pivot_floor;
+    hdr_o.poisoned = rec_poisoned_q;
+  end
+
+  // Report a clamped group
+  assign clamp_valid_o = hdr_valid_o && hdr_ready_i && clamp_q;
+  assign clamp_jseq_o  = cmd_q.job.jseq;
+  assign whiten_valid_o = 1'b0;
+  assign whiten_jseq_o  = '0;
+
+  // ---------------------------------------------------------------------------
+  // Preparation: channel estimates
+  // ---------------------------------------------------------------------------
+
+  logic wide_entry;
+  logic est_ready_slot;
+  logic [2*DataW-1:0] entry_bytes;
+
+  assign wide_entry = (32'(cmd_q.job.nr) * 32'(cmd_q.job.nt)) > 32'd8;
+  assign est_ready_slot = (prep_state_q == PrepEstimates);
+  assign entry_bytes = wide_entry ? {ch_i.data, ch_low_q} : {{DataW{1'b0}}, ch_i.data};
+
+  // Take the first half of a wide entry, pass the last through
+  assign ch_ready_o = est_ready_slot && (!(wide_entry && ch_second_q) || est_ready_i);
+  assign est_valid_o = est_ready_slot && ch_valid_i && (!wide_entry || ch_second_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ch_second_q <= 1'b0;
+      ch_poisoned_q <= 1'b0;
+    end else if (ch_valid_i && ch_ready_o) begin
+      if (wide_entry && !ch_second_q) begin
+        ch_second_q <= 1'b1;
+        ch_poisoned_q <= ch_i.poisoned;
+      end else begin
+        ch_second_q <= 1'b0;
+        ch_poisoned_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ch_valid_i && ch_ready_o && wide_entry && !ch_second_q) begin
+      ch_low_q <= ch_i.data;
+    end
+  end
+
+  // Place h(r,l) from byte (l NR + r) 4
+  always_comb begin
+    est_o = '0;
+    est_o.half = cmd_q.half;
+    est_o.est = est_count_q;
+    est_o.last = (est_count_q == cmd_q.n_est - 1'b1);
+    est_o.poisoned = ch_i.poisoned | ch_poisoned_q;
+    for (int l = 0; l < MaxLayers; l++) begin
+      for (int r = 0; r < MaxAnt; r++) begin
+        if (l < int'(cmd_q.job.nt) && r < int'(cmd_q.job.nr)) begin
+          est_o.h[r][l][0] = entry_bytes[32*(l*int'(cmd_q.job.nr)+r)+:16];
+          est_o.h[r][l][1] = entry_bytes[32*(l*int'(cmd_q.job.nr)+r)+16+:16];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group contexts, pushed at preparation and taken by the first RE
+  // ---------------------------------------------------------------------------
+
+  group_ctx_t ctx_mem[CtxDepth];
+  logic [CtxPtrW-1:0] ctx_wr_q;
+  logic [CtxPtrW-1:0] ctx_rd_q;
+  logic [CtxPtrW:0] ctx_count_q;
+  logic ctx_pop;
+  group_ctx_t ctx_active_q;
+
+  assign ctx_full = (ctx_count_q == (CtxPtrW + 1)'(CtxDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_wr_q <= '0;
+      ctx_rd_q <= '0;
+      ctx_count_q <= '0;
+    end else begin
+      if (ctx_push) begin
+        ctx_wr_q <= ctx_wr_q + 1'b1;
+      end
+      if (ctx_pop) begin
+        ctx_rd_q <= ctx_rd_q + 1'b1;
+      end
+      ctx_count_q <= ctx_count_q + (CtxPtrW + 1)'(ctx_push) - (CtxPtrW + 1)'(ctx_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_push) begin
+      ctx_mem[ctx_wr_q] <= '{exp_ch: rec_q.exp_ch, exp_sym: rec_q.exp_sym,
+                             clip_level: cmd_q.glob.clip_level};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Detection: align samples and detect clipping
+  // ---------------------------------------------------------------------------
+
+  logic group_start;
+  logic join_valid;
+  logic stage_ready;
+  group_ctx_t ctx_now;
+
+  // A token opens a new group at its first RE
+  assign group_start = tok_i.first_chunk && (tok_i.sym == '0);
+  assign ctx_now = group_start ? ctx_mem[ctx_rd_q] : ctx_active_q;
+  assign join_valid = tok_valid_i && y_valid_i && (!group_start || (ctx_count_q != '0));
+  assign tok_ready_o = join_valid && stage_ready;
+  assign y_ready_o = join_valid && stage_ready;
+  assign ctx_pop = tok_valid_i && tok_ready_o && group_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_active_q <= '0;
+    end else if (ctx_pop) begin
+      ctx_active_q <= ctx_mem[ctx_rd_q];
+    end
+  end
+
+  // Shift each component by the exponent difference
+  logic signed [ExpW:0] shift;
+  vol_re_t re_next;
+  logic clip_next;
+
+  assign shift = $signed({1'b0, ctx_now.exp_sym[tok_i.sym]}) - $signed({1'b0, ctx_now.exp_ch});
+
+  always_comb begin
+    re_next = '0;
+    re_next.tok = tok_i;
+    re_next.poisoned = y_i.poisoned;
+    clip_next = 1'b0;
+    for (int r = 0; r < MaxAnt; r++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [SampleW-1:0] raw;
+        logic signed [SampleW+15:0] wide;
+        logic [SampleW:0] magnitude;
+        raw = y_i.data[32*r+16*c+:16];
+        magnitude = raw[SampleW-1] ? (SampleW + 1)'(-$signed({raw[SampleW-1], raw})) :
+            (SampleW + 1)'(raw);
+        if (shift >= 0) begin
+          wide = (SampleW + 16)'(raw) <<< shift;
+        end else begin
+          wide = (SampleW + 16)'(raw) >>> (-shift);
+        end
+        if (r < int'(tok_i.job.nr)) begin
+          if (wide > (SampleW + 16)'(32767)) begin
+            re_next.y[r][c] = 16'sh7fff;
+            clip_next = 1'b1;
+          end else if (wide < -(SampleW + 16)'(32768)) begin
+            re_next.y[r][c] = 16'sh8000;
+            clip_next = 1'b1;
+          end else begin
+            re_next.y[r][c] = wide[SampleW-1:0];
+          end
+          if (magnitude >= (SampleW + 1)'(ctx_now.clip_level)) begin
+            clip_next = 1'b1;
+          end
+        end
+      end
+    end
+    re_next.clip = clip_next;
+  end
+
+  // Register the RE
+  logic re_valid_q;
+  vol_re_t re_q;
+
+  assign stage_ready = !re_valid_q || re_ready_i;
+  assign re_valid_o = re_valid_q;
+  assign re_o = re_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      re_valid_q <= 1'b0;
+    end else if (stage_ready) begin
+      re_valid_q <= join_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_ready && join_valid) begin
+      re_q <= re_next;
+    end
+  end
+
+  // Report clipped REs
+  assign clip_valid_o = re_valid_q && re_ready_i && re_q.clip;
+  assign clip_jseq_o  = re_q.tok.job.jseq;
+
+`ifndef SYNTHESIS
+  // Hold streams stable while stalled
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    re_valid_o && !re_ready_i |=> re_valid_o && $stable(re_o))
+  else $error("vol_ingest: RE changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(hdr_o))
+  else $error("vol_ingest: header changed while stalled");
+
+  // Keep the floor above zero
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prep_state_q == PrepNormalize |-> !floor_zero)
+  else $error("vol_ingest: noise floor of zero");
+
+  // Keep the group contexts within their depth
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctx_count_q <= (CtxPtrW + 1)'(CtxDepth))
+  else $error("vol_ingest: group context overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctx_pop |-> ctx_count_q != '0)
+  else $error("vol_ingest: RE of a group without context");
+
+  // Match records to their commands
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grp_valid_i && grp_ready_o |-> grp_i.kind == RdGroup)
+  else $error("vol_ingest: wrong record kind on the group stream");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_valid_i && tok_ready_o |-> tok_i.job.jseq == y_i.jseq)
+  else $error("vol_ingest: sample record of another job");
+`endif
 
 endmodule
