@@ -47,7 +47,7 @@ lint-slang:
 
 lint-format:
 	@echo "lint: Verible format of $(words $(FORMAT_SV)) files"
-	verible-verilog-format --verify $(FORMAT_SV)
+	verible-verilog-format --verify --inplace $(FORMAT_SV)
 
 # ---------------------------------------------------------------------------
 # Elaboration by the synthesis front end

@@ -8,41 +8,41 @@ module vol_ingest
     parameter vol_cfg_t Cfg = VolCfgDefault
     // verilator lint_on UNUSEDPARAM
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                prep_valid_i,
-    output logic                prep_ready_o,
-    input  vol_prep_cmd_t       prep_i,
-    input  logic                grp_valid_i,
-    output logic                grp_ready_o,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        prep_valid_i,
+    output logic                        prep_ready_o,
+    input  vol_prep_cmd_t               prep_i,
+    input  logic                        grp_valid_i,
+    output logic                        grp_ready_o,
     // Records carry routing fields that only the assertions read
     // verilator lint_off UNUSEDSIGNAL
-    input  vol_rd_rec_t         grp_i,
-    input  logic                ch_valid_i,
-    output logic                ch_ready_o,
-    input  vol_rd_rec_t         ch_i,
-    output logic                hdr_valid_o,
-    input  logic                hdr_ready_i,
-    output vol_grp_hdr_t        hdr_o,
-    output logic                est_valid_o,
-    input  logic                est_ready_i,
-    output vol_est_raw_t        est_o,
-    input  logic                tok_valid_i,
-    output logic                tok_ready_o,
-    input  vol_re_tok_t         tok_i,
-    input  logic                y_valid_i,
-    output logic                y_ready_o,
-    input  vol_rd_rec_t         y_i,
+    input  vol_rd_rec_t                 grp_i,
+    input  logic                        ch_valid_i,
+    output logic                        ch_ready_o,
+    input  vol_rd_rec_t                 ch_i,
+    output logic                        hdr_valid_o,
+    input  logic                        hdr_ready_i,
+    output vol_grp_hdr_t                hdr_o,
+    output logic                        est_valid_o,
+    input  logic                        est_ready_i,
+    output vol_est_raw_t                est_o,
+    input  logic                        tok_valid_i,
+    output logic                        tok_ready_o,
+    input  vol_re_tok_t                 tok_i,
+    input  logic                        y_valid_i,
+    output logic                        y_ready_o,
+    input  vol_rd_rec_t                 y_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                re_valid_o,
-    input  logic                re_ready_i,
-    output vol_re_t             re_o,
-    output logic                clip_valid_o,
-    output logic [JobSeqW-1:0]  clip_jseq_o,
-    output logic                clamp_valid_o,
-    output logic [JobSeqW-1:0]  clamp_jseq_o,
-    output logic                whiten_valid_o,
-    output logic [JobSeqW-1:0]  whiten_jseq_o
+    output logic                        re_valid_o,
+    input  logic                        re_ready_i,
+    output vol_re_t                     re_o,
+    output logic                        clip_valid_o,
+    output logic          [JobSeqW-1:0] clip_jseq_o,
+    output logic                        clamp_valid_o,
+    output logic          [JobSeqW-1:0] clamp_jseq_o,
+    output logic                        whiten_valid_o,
+    output logic          [JobSeqW-1:0] whiten_jseq_o
 );
 
   localparam int unsigned TraceW = CovDiagW + 2;
@@ -213,7 +213,7 @@ module vol_ingest
         end
         PrepHeader: begin
           if (hdr_ready_i) begin
-            est_count_q <= '0;
+            est_count_q  <= '0;
             prep_state_q <= (cmd_q.n_est == '0) ? PrepIdle : PrepEstimates;
           end
         end
@@ -267,8 +267,8 @@ module vol_ingest
   end
 
   // Report a clamped group
-  assign clamp_valid_o = hdr_valid_o && hdr_ready_i && clamp_q;
-  assign clamp_jseq_o  = cmd_q.job.jseq;
+  assign clamp_valid_o  = hdr_valid_o && hdr_ready_i && clamp_q;
+  assign clamp_jseq_o   = cmd_q.job.jseq;
   assign whiten_valid_o = 1'b0;
   assign whiten_jseq_o  = '0;
 
@@ -290,14 +290,14 @@ module vol_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ch_second_q <= 1'b0;
+      ch_second_q   <= 1'b0;
       ch_poisoned_q <= 1'b0;
     end else if (ch_valid_i && ch_ready_o) begin
       if (wide_entry && !ch_second_q) begin
-        ch_second_q <= 1'b1;
+        ch_second_q   <= 1'b1;
         ch_poisoned_q <= ch_i.poisoned;
       end else begin
-        ch_second_q <= 1'b0;
+        ch_second_q   <= 1'b0;
         ch_poisoned_q <= 1'b0;
       end
     end
@@ -357,8 +357,11 @@ module vol_ingest
 
   always_ff @(posedge clk_i) begin
     if (ctx_push) begin
-      ctx_mem[ctx_wr_q] <= '{exp_ch: rec_q.exp_ch, exp_sym: rec_q.exp_sym,
-                             clip_level: cmd_q.glob.clip_level};
+      ctx_mem[ctx_wr_q] <= '{
+          exp_ch: rec_q.exp_ch,
+          exp_sym: rec_q.exp_sym,
+          clip_level: cmd_q.glob.clip_level
+      };
     end
   end
 
@@ -405,8 +408,8 @@ module vol_ingest
         logic signed [SampleW+15:0] wide;
         logic [SampleW:0] magnitude;
         raw = y_i.data[32*r+16*c+:16];
-        magnitude = raw[SampleW-1] ? (SampleW + 1)'(-$signed({raw[SampleW-1], raw})) :
-            (SampleW + 1)'(raw);
+        magnitude = raw[SampleW-1] ?
+            (SampleW + 1)'(-$signed({raw[SampleW-1], raw})) : (SampleW + 1)'(raw);
         if (shift >= 0) begin
           wide = (SampleW + 16)'(raw) <<< shift;
         end else begin
@@ -460,10 +463,14 @@ module vol_ingest
 `ifndef SYNTHESIS
   // Hold streams stable while stalled
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    re_valid_o && !re_ready_i |=> re_valid_o && $stable(re_o))
+    re_valid_o && !re_ready_i |=> re_valid_o && $stable(
+      re_o
+  ))
   else $error("vol_ingest: RE changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(hdr_o))
+    hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(
+      hdr_o
+  ))
   else $error("vol_ingest: header changed while stalled");
 
   // Keep the floor above zero
@@ -472,11 +479,9 @@ module vol_ingest
   else $error("vol_ingest: noise floor of zero");
 
   // Keep the group contexts within their depth
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctx_count_q <= (CtxPtrW + 1)'(CtxDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_count_q <= (CtxPtrW + 1)'(CtxDepth))
   else $error("vol_ingest: group context overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctx_pop |-> ctx_count_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_pop |-> ctx_count_q != '0)
   else $error("vol_ingest: RE of a group without context");
 
   // Match records to their commands

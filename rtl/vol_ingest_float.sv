@@ -5,11 +5,11 @@ module vol_ingest_float
 #(
     parameter int unsigned InW = 34
 ) (
-    input  logic        [        InW-1:0] value_i,
-    input  logic signed [            7:0] frac_i,
-    output logic        [    N0MantW-1:0] mant_o,
-    output logic signed [     N0ExpW-1:0] exp_o,
-    output logic                          zero_o
+    input  logic        [    InW-1:0] value_i,
+    input  logic signed [        7:0] frac_i,
+    output logic        [N0MantW-1:0] mant_o,
+    output logic signed [ N0ExpW-1:0] exp_o,
+    output logic                      zero_o
 );
 
   localparam int unsigned PosW = $clog2(InW) + 1;

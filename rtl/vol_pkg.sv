@@ -65,6 +65,9 @@ package vol_pkg;
   // REs that a lane driver may have started but not yet delivered to vol_llr
   localparam int unsigned LaneReInFlight = 4;
 
+  // Cycles from a lane input to its metric
+  localparam int unsigned LaneLatency = 3;
+
   localparam int unsigned JobSeqW = 4;
   localparam int unsigned TagW = 16;
   localparam int unsigned NscW = 12;
@@ -134,9 +137,9 @@ package vol_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
-    ModQpsk  = 2'd0,
-    Mod16Qam = 2'd1,
-    Mod64Qam = 2'd2,
+    ModQpsk   = 2'd0,
+    Mod16Qam  = 2'd1,
+    Mod64Qam  = 2'd2,
     Mod256Qam = 2'd3
   } vol_mod_e;
 
@@ -194,21 +197,21 @@ package vol_pkg;
 
   // Event flag bits of the status record and the monitor
   typedef enum int unsigned {
-    EvClip     = 0,
-    EvClamp    = 1,
-    EvFloor    = 2,
-    EvErase    = 3,
-    EvRecover  = 4,
-    EvPoison   = 5,
-    EvWhiten   = 6
+    EvClip    = 0,
+    EvClamp   = 1,
+    EvFloor   = 2,
+    EvErase   = 3,
+    EvRecover = 4,
+    EvPoison  = 5,
+    EvWhiten  = 6
   } vol_event_e;
   localparam int unsigned EventW = 7;
 
   // Interrupt cause bits
   typedef enum int unsigned {
-    IrqJobDone   = 0,
-    IrqJobError  = 1,
-    IrqElogOvf   = 2,
+    IrqJobDone = 0,
+    IrqJobError = 1,
+    IrqElogOvf = 2,
     IrqPushRefused = 3
   } vol_irq_e;
   localparam int unsigned IrqW = 4;
@@ -374,10 +377,10 @@ package vol_pkg;
 
   // Dequeued and checked job, csr to seq
   typedef struct packed {
-    vol_desc_t desc;
-    vol_glob_t glob;
+    vol_desc_t   desc;
+    vol_glob_t   glob;
     vol_status_e code;
-    vol_field_e field;
+    vol_field_e  field;
   } vol_job_t;
 
   // Job fields that travel with every record and RE
@@ -409,9 +412,7 @@ package vol_pkg;
   } vol_counts_t;
 
   // Job start and end, seq to mon and csr
-  typedef struct packed {
-    logic [JobSeqW-1:0] jseq;
-  } vol_job_start_t;
+  typedef struct packed {logic [JobSeqW-1:0] jseq;} vol_job_start_t;
 
   typedef struct packed {
     logic [JobSeqW-1:0] jseq;
@@ -661,7 +662,7 @@ package vol_pkg;
 
   // RE with costs, llr cost stage to sweep and trellis
   typedef struct packed {
-    vol_re_sol_t sol;
+    vol_re_sol_t   sol;
     vol_cost_tab_t cost;
   } vol_re_cost_t;
 

@@ -1,8 +1,8 @@
 // Register file with one read and one write port
 
 module vol_ram_1r1w #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 16,
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 16,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,

@@ -1,8 +1,8 @@
 // Single-port RAM
 
 module vol_ram_sp #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
