@@ -491,6 +491,11 @@ For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
     x     = sign(x) (|x| >> CLIP_SHIFT)               when the RE is clipped
     llr   = 0 when layer l is erased, else min(max(x, -127), 127)
 
+A lane driver delivers the final passes of one RE before any final pass of
+the next RE, in the order in which the REs left the cost stage, and the passes
+of one ordering in ascending pass order. The orderings of one RE may arrive in
+any order.
+
 A positive LLR favours 0. An RE yields ``NT q`` bytes, layer 0 first, each
 layer in bit order ``b0 .. b(q-1)``. The per-PAM minima give the same value as
 the minimum over every symbol whose bit ``b`` has the given value.

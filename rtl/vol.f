@@ -14,7 +14,11 @@ rtl/vol_gram.sv
 rtl/vol_isq.sv
 rtl/vol_chol.sv
 rtl/vol_chbuf.sv
+rtl/vol_mf_fifo.sv
 rtl/vol_mf.sv
+rtl/vol_llr_cost.sv
+rtl/vol_llr_out.sv
+rtl/vol_llr_pack.sv
 rtl/vol_llr.sv
 rtl/vol_trellis.sv
 rtl/vol_sweep.sv

@@ -6,7 +6,10 @@ module vol_llr
     parameter vol_cfg_t Cfg = VolCfgDefault
 ) (
     input logic clk_i,
+    // The reset also gates the assertions, which Verilator takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_ready_o,
     input vol_re_sol_t re_i,
@@ -28,5 +31,134 @@ module vol_llr
     output logic [JobSeqW-1:0] erase_jseq_o,
     output logic [2:0] erase_count_o
 );
+
+  // REs held for the lanes with their a priori bytes
+  localparam int unsigned PriorDepth = 16;
+  localparam int unsigned PriorPtrW = $clog2(PriorDepth);
+  localparam int unsigned PriorCountW = $clog2(PriorDepth + 1);
+
+  // One RE of LLR bytes on its way to the packer
+  typedef struct packed {
+    logic [MaxLayers*MaxBits-1:0][LlrW-1:0] data;
+    logic [5:0] count;
+    logic [4:0] offset;
+    logic first_chunk;
+    logic last_chunk;
+  } llr_rec_t;
+
+  logic store;
+  logic [DataW-1:0] store_data;
+  logic prior_pop;
+  logic [DataW-1:0] prior_mem_q[PriorDepth];
+  logic [PriorPtrW-1:0] prior_write_q;
+  logic [PriorPtrW-1:0] prior_read_q;
+  logic [PriorCountW-1:0] prior_count_q;
+  logic prior_room;
+  logic prior_held;
+
+  logic rec_valid;
+  logic rec_ready;
+  llr_rec_t rec;
+
+  // ---------------------------------------------------------------------------
+  // Cost stage
+  // ---------------------------------------------------------------------------
+
+  vol_llr_cost #(
+      .Cfg(Cfg)
+  ) u_cost (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .re_valid_i   (re_valid_i),
+      .re_ready_o   (re_ready_o),
+      .re_i         (re_i),
+      .prior_valid_i(prior_valid_i),
+      .prior_ready_o(prior_ready_o),
+      .prior_i      (prior_i),
+      .room_i       (prior_room),
+      .store_o      (store),
+      .store_data_o (store_data),
+      .re_valid_o   (re_valid_o),
+      .re_ready_i   (re_ready_i),
+      .re_o         (re_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // A priori bytes of every RE between the two stages
+  // ---------------------------------------------------------------------------
+
+  assign prior_room = (32'(prior_count_q) < PriorDepth);
+  assign prior_held = (prior_count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_write_q <= '0;
+      prior_read_q  <= '0;
+      prior_count_q <= '0;
+    end else begin
+      if (store) begin
+        prior_write_q <= prior_write_q + 1'b1;
+      end
+      if (prior_pop) begin
+        prior_read_q <= prior_read_q + 1'b1;
+      end
+      prior_count_q <= prior_count_q + PriorCountW'(store) - PriorCountW'(prior_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store) begin
+      prior_mem_q[prior_write_q] <= store_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output stage and packing
+  // ---------------------------------------------------------------------------
+
+  vol_llr_out #(
+      .Cfg  (Cfg),
+      .rec_t(llr_rec_t)
+  ) u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .final_valid_i (final_valid_i),
+      .final_pass_i  (final_pass_i),
+      .final_ctx_i   (final_ctx_i),
+      .final_metric_i(final_metric_i),
+      .prior_valid_i (prior_held),
+      .prior_i       (prior_mem_q[prior_read_q]),
+      .prior_pop_o   (prior_pop),
+      .rec_valid_o   (rec_valid),
+      .rec_ready_i   (rec_ready),
+      .rec_o         (rec),
+      .re_credit_o   (re_credit_o),
+      .erase_valid_o (erase_valid_o),
+      .erase_jseq_o  (erase_jseq_o),
+      .erase_count_o (erase_count_o)
+  );
+
+  vol_llr_pack #(
+      .Cfg   (Cfg),
+      .rec_t (llr_rec_t),
+      .beat_t(vol_wr_beat_t)
+  ) u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rec_valid_i (rec_valid),
+      .rec_ready_o (rec_ready),
+      .rec_i       (rec),
+      .beat_valid_o(beat_valid_o),
+      .beat_ready_i(beat_ready_i),
+      .beat_o      (beat_o)
+  );
+
+`ifndef SYNTHESIS
+  // The a priori FIFO never overflows or runs dry
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store |-> prior_room || prior_pop)
+  else $error("vol_llr: a priori FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pop |-> prior_held)
+  else $error("vol_llr: a priori FIFO read while empty");
+`endif
 
 endmodule

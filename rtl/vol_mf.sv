@@ -3,10 +3,16 @@
 module vol_mf
   import vol_pkg::*;
 #(
+    // The sizes of this unit do not depend on the configuration
+    // verilator lint_off UNUSEDPARAM
     parameter vol_cfg_t Cfg = VolCfgDefault
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic clk_i,
+    // The reset also gates the assertions, which Verilator takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_ready_o,
     input vol_re_mf_t re_i,
@@ -14,5 +20,605 @@ module vol_mf
     input logic re_ready_i,
     output vol_re_sol_t re_o
 );
+
+  // Sizes of the substitution pipeline
+  localparam int unsigned Steps = 2 * MaxLayers;
+  localparam int unsigned Slots = 12;
+  localparam int unsigned SlotW = $clog2(Slots + 1);
+  localparam int unsigned OffW = 6;
+  localparam int unsigned HalfW = 17;
+  localparam int unsigned CHalfW = 14;
+  localparam int unsigned TW = 34;
+  localparam int unsigned AccW = 57;
+  localparam int unsigned CPartW = LW + CHalfW;
+  localparam int unsigned SPartW = LW + ShatW;
+  localparam int unsigned ScaleProdW = TW + IsqW + 1;
+  localparam int unsigned ScaleW = ScaleProdW + 17;
+  localparam int unsigned ZHalfW = 13;
+  localparam int unsigned ZPartW = ZHalfW + KappaW + 1;
+  localparam int unsigned ZProdW = ZW + KappaW + 1;
+
+  // Per-ordering working set, indexed by virtual depth (the last depth is always index 3)
+  typedef struct packed {
+    logic last;
+    logic [OrderW-1:0] order;
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic dfe_en;
+    logic [MaxLayers-1:0][1:0][BW-1:0] b;
+    logic [OffW-1:0][1:0][LW-1:0] l;
+    logic [MaxLayers-1:0][IsqW-1:0] im;
+    logic [MaxLayers-1:0][IsqExpW-1:0] ie;
+    logic [KappaW-1:0] kappa;
+    logic [MaxLayers-1:0][1:0][CW-1:0] c;
+    logic [MaxLayers-1:0][1:0][ShatW-1:0] sh;
+    logic [1:0][ZW-1:0] z0;
+  } work_t;
+
+  // Fields that bypass the pipeline
+  typedef struct packed {
+    vol_re_t re;
+    vol_grp_const_t gconst;
+    vol_factor_t [MaxOrders-1:0] fac;
+    logic [MaxLayers-1:0] erase;
+  } side_t;
+
+  typedef vol_order_sol_t [MaxOrders-1:0] result_t;
+
+  // ---------------------------------------------------------------------------
+  // Constant tables
+  // ---------------------------------------------------------------------------
+
+  // Layer at each depth of each ordering, [nt-1][order][depth]
+  typedef logic [MaxLayers-1:0][MaxOrders-1:0][MaxLayers-1:0][LayerW-1:0] perm_tab_t;
+
+  function automatic perm_tab_t perm_table();
+    perm_tab_t tab;
+    tab = '0;
+    tab[1][1][0] = 2'd1;
+    tab[1][0][1] = 2'd1;
+    tab[2][0] = {2'd0, 2'd2, 2'd1, 2'd0};
+    tab[2][1] = {2'd0, 2'd1, 2'd2, 2'd0};
+    tab[2][2] = {2'd0, 2'd0, 2'd2, 2'd1};
+    tab[3][0] = {2'd3, 2'd2, 2'd1, 2'd0};
+    tab[3][1] = {2'd2, 2'd3, 2'd1, 2'd0};
+    tab[3][2] = {2'd1, 2'd0, 2'd3, 2'd2};
+    tab[3][3] = {2'd0, 2'd1, 2'd3, 2'd2};
+    return tab;
+  endfunction
+
+  localparam perm_tab_t Perm = perm_table();
+
+  // Axis bits of every level, [modulation][level], inverse of axis_level
+  typedef logic [3:0][MaxLevels-1:0][3:0] level_tab_t;
+
+  function automatic level_tab_t level_bits_table();
+    level_tab_t tab;
+    tab = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
+        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam level_tab_t LevelBits = level_bits_table();
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic helpers
+  // ---------------------------------------------------------------------------
+
+  // Offset of l(row, col) in the packed lower triangle, depths counted from 0
+  function automatic int unsigned off_index(int unsigned row, int unsigned col);
+    return row * (row - 1) / 2 + col;
+  endfunction
+
+  function automatic logic signed [ScaleW-1:0] sat_signed(logic signed [ScaleW-1:0] value,
+                                                          int unsigned width);
+    logic signed [ScaleW-1:0] top;
+    logic signed [ScaleW-1:0] bottom;
+    top = (ScaleW'(1) <<< (width - 1)) - ScaleW'(1);
+    bottom = -(ScaleW'(1) <<< (width - 1));
+    if (value > top) begin
+      return top;
+    end else if (value < bottom) begin
+      return bottom;
+    end
+    return value;
+  endfunction
+
+  // rnd(value, 16 + exponent) for any signed exponent
+  function automatic logic signed [ScaleW-1:0] round_scale(logic signed [ScaleProdW-1:0] value,
+                                                           logic signed [IsqExpW-1:0] exponent);
+    logic signed [ScaleW-1:0] wide;
+    logic [6:0] shift;
+    wide  = ScaleW'(value) <<< 16;
+    shift = 7'(32 + int'(exponent));
+    if (int'(exponent) >= -15) begin
+      wide = wide + (ScaleW'(1) <<< (shift - 7'd1));
+    end
+    return wide >>> shift;
+  endfunction
+
+  // Split products of a 34-bit value by a 17-bit mantissa, summed
+  function automatic logic signed [ScaleProdW-1:0] join_halves(logic signed [HalfW+IsqW:0] high,
+                                                               logic signed [HalfW+IsqW:0] low);
+    return (ScaleProdW'(high) <<< HalfW) + ScaleProdW'(low);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Issue one ordering per cycle
+  // ---------------------------------------------------------------------------
+
+  logic [OrderW-1:0] order_q;
+  logic [2:0] order_count;
+  logic last_order;
+  logic issue;
+  logic accept;
+  logic [SlotW-1:0] in_use_q;
+  logic slot_free;
+  logic deliver;
+  work_t issue_work;
+
+  assign order_count = (re_i.re.tok.job.mode == ModeLinear) ? 3'd1 : re_i.re.tok.job.nt;
+  assign last_order = (3'(order_q) + 3'd1 >= order_count);
+  assign slot_free = (32'(in_use_q) < Slots);
+  assign issue = re_valid_i && (slot_free || order_q != '0);
+  assign accept = issue && last_order;
+  assign re_ready_o = accept;
+
+  // Build the working set of the ordering at virtual depths
+  always_comb begin
+    int unsigned nt;
+    int unsigned shift;
+    issue_work = '0;
+    nt = int'(re_i.re.tok.job.nt);
+    if (nt < 1 || nt > MaxLayers) begin
+      nt = 1;
+    end
+    shift = MaxLayers - nt;
+    issue_work.last = last_order;
+    issue_work.order = order_q;
+    issue_work.nt = 3'(nt);
+    issue_work.modulation = re_i.re.tok.job.modulation;
+    issue_work.dfe_en = (re_i.re.tok.job.mode == ModeExact) && (nt == 2);
+    issue_work.kappa = re_i.entry.fac[order_q].kappa;
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      if (d < nt) begin
+        issue_work.b[2'(d+shift)]  = re_i.b[Perm[2'(nt-1)][order_q][d]];
+        issue_work.im[2'(d+shift)] = re_i.entry.fac[order_q].inv_m[d];
+        issue_work.ie[2'(d+shift)] = re_i.entry.fac[order_q].inv_e[d];
+        for (int unsigned k = 0; k < d; k++) begin
+          issue_work.l[off_index(d+shift, k+shift)] =
+              re_i.entry.fac[order_q].l_off[off_index(d, k)];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+    end else if (accept) begin
+      order_q <= '0;
+    end else if (issue) begin
+      order_q <= order_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Substitution steps: targets c from the last depth up, then the estimate
+  // from depth 1 down, four stages each
+  // ---------------------------------------------------------------------------
+
+  work_t step_work[Steps+1];
+  logic step_valid[Steps+1];
+  logic signed [1:0][ZW-1:0] z0_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid[0] <= 1'b0;
+    end else begin
+      step_valid[0] <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      step_work[0] <= issue_work;
+    end
+  end
+
+  for (genvar s = 0; s < Steps; s++) begin : gen_step
+    localparam bit IsSh = (s >= MaxLayers);
+    localparam int unsigned Depth = IsSh ? s - MaxLayers : MaxLayers - 1 - s;
+    localparam int unsigned Terms = IsSh ? Depth : MaxLayers - 1 - Depth;
+
+    work_t work_a;
+    work_t work_b;
+    work_t work_c;
+    logic valid_a;
+    logic valid_b;
+    logic valid_c;
+    logic signed [1:0][TW-1:0] t_q;
+    logic signed [1:0][1:0][HalfW+IsqW:0] scale_q;  // [re/im][hi/lo]
+
+    // Advance the valid bits
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_a <= 1'b0;
+        valid_b <= 1'b0;
+        valid_c <= 1'b0;
+        step_valid[s+1] <= 1'b0;
+      end else begin
+        valid_a <= step_valid[s];
+        valid_b <= valid_a;
+        valid_c <= valid_b;
+        step_valid[s+1] <= valid_c;
+      end
+    end
+
+    if (!IsSh) begin : gen_target
+      logic signed [Terms:0][1:0][1:0][1:0][CPartW-1:0] part_q;  // [term][hi/lo][re/im][pair]
+
+      // Multiply conj(l) by the later targets, each target split in halves
+      always_ff @(posedge clk_i) begin
+        work_a <= step_work[s];
+        part_q <= '0;
+        for (int term = 0; term < int'(Terms); term++) begin
+          logic signed [LW-1:0] l_re;
+          logic signed [LW-1:0] l_im;
+          logic signed [CW-1:0] c_re;
+          logic signed [CW-1:0] c_im;
+          l_re = step_work[s].l[off_index(Depth+1+term, Depth)][0];
+          l_im = step_work[s].l[off_index(Depth+1+term, Depth)][1];
+          c_re = step_work[s].c[Depth+1+term][0];
+          c_im = step_work[s].c[Depth+1+term][1];
+          part_q[term][1][0][0] <= l_re * $signed(c_re[CW-1:CHalfW]);
+          part_q[term][1][0][1] <= l_im * $signed(c_im[CW-1:CHalfW]);
+          part_q[term][1][1][0] <= l_re * $signed(c_im[CW-1:CHalfW]);
+          part_q[term][1][1][1] <= l_im * $signed(c_re[CW-1:CHalfW]);
+          part_q[term][0][0][0] <= l_re * $signed({1'b0, c_re[CHalfW-1:0]});
+          part_q[term][0][0][1] <= l_im * $signed({1'b0, c_im[CHalfW-1:0]});
+          part_q[term][0][1][0] <= l_re * $signed({1'b0, c_im[CHalfW-1:0]});
+          part_q[term][0][1][1] <= l_im * $signed({1'b0, c_re[CHalfW-1:0]});
+        end
+      end
+
+      // Subtract from b and round to S24.10
+      always_ff @(posedge clk_i) begin
+        logic signed [AccW-1:0] acc;
+        work_b <= work_a;
+        for (int unsigned part = 0; part < 2; part++) begin
+          acc = (AccW'($signed(work_a.b[Depth][part])) <<< 10) + AccW'(512);
+          for (int term = 0; term < int'(Terms); term++) begin
+            if (part == 0) begin
+              acc = acc - ((AccW'($signed(part_q[term][1][0][0])) +
+                            AccW'($signed(part_q[term][1][0][1]))) <<< CHalfW) -
+                  AccW'($signed(part_q[term][0][0][0])) - AccW'($signed(part_q[term][0][0][1]));
+            end else begin
+              acc = acc - ((AccW'($signed(part_q[term][1][1][0])) -
+                            AccW'($signed(part_q[term][1][1][1]))) <<< CHalfW) -
+                  AccW'($signed(part_q[term][0][1][0])) + AccW'($signed(part_q[term][0][1][1]));
+            end
+          end
+          t_q[part] <= TW'(sat_signed(ScaleW'(acc >>> 10), TW));
+        end
+      end
+    end else begin : gen_estimate
+      logic signed [Terms:0][1:0][1:0][SPartW-1:0] part_q;  // [term][re/im][pair]
+
+      // Multiply l by the earlier estimates
+      always_ff @(posedge clk_i) begin
+        work_a <= step_work[s];
+        part_q <= '0;
+        for (int term = 0; term < int'(Terms); term++) begin
+          logic signed [LW-1:0] l_re;
+          logic signed [LW-1:0] l_im;
+          logic signed [ShatW-1:0] sh_re;
+          logic signed [ShatW-1:0] sh_im;
+          l_re  = step_work[s].l[off_index(Depth, term)][0];
+          l_im  = step_work[s].l[off_index(Depth, term)][1];
+          sh_re = step_work[s].sh[term][0];
+          sh_im = step_work[s].sh[term][1];
+          part_q[term][0][0] <= l_re * sh_re;
+          part_q[term][0][1] <= l_im * sh_im;
+          part_q[term][1][0] <= l_re * sh_im;
+          part_q[term][1][1] <= l_im * sh_re;
+        end
+      end
+
+      // Subtract from c and round to S24.10
+      always_ff @(posedge clk_i) begin
+        logic signed [AccW-1:0] acc;
+        work_b <= work_a;
+        for (int unsigned part = 0; part < 2; part++) begin
+          acc = (AccW'($signed(work_a.c[Depth][part])) <<< 10) + AccW'(512);
+          for (int term = 0; term < int'(Terms); term++) begin
+            if (part == 0) begin
+              acc = acc - AccW'($signed(part_q[term][0][0])) + AccW'($signed(part_q[term][0][1]));
+            end else begin
+              acc = acc - AccW'($signed(part_q[term][1][0])) - AccW'($signed(part_q[term][1][1]));
+            end
+          end
+          t_q[part] <= TW'(sat_signed(ScaleW'(acc >>> 10), TW));
+        end
+      end
+    end
+
+    // Multiply by the inverse pivot in two halves
+    always_ff @(posedge clk_i) begin
+      work_c <= work_b;
+      for (int unsigned part = 0; part < 2; part++) begin
+        scale_q[part][1] <= $signed(t_q[part][TW-1:HalfW]) * $signed({1'b0, work_b.im[Depth]});
+        scale_q[part][0] <= $signed(
+            {1'b0, t_q[part][HalfW-1:0]}
+        ) * $signed(
+            {1'b0, work_b.im[Depth]}
+        );
+      end
+    end
+
+    // Round by the pivot exponent and saturate
+    always_ff @(posedge clk_i) begin
+      step_work[s+1] <= work_c;
+      for (int unsigned part = 0; part < 2; part++) begin
+        if (!IsSh) begin
+          step_work[s+1].c[Depth][part] <=
+              CW'(sat_signed(round_scale(join_halves(scale_q[part][1], scale_q[part][0]),
+                                         work_c.ie[Depth]), CW));
+        end else begin
+          step_work[s+1].sh[Depth][part] <=
+              ShatW'(sat_signed(round_scale(join_halves(scale_q[part][1], scale_q[part][0]),
+                                            work_c.ie[Depth]), ShatW));
+        end
+      end
+      if (s == 1) begin
+        step_work[s+1].z0 <= z0_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision-feedback target from the last-depth target, beside step 1
+  // ---------------------------------------------------------------------------
+
+  logic signed [1:0][1:0][HalfW+IsqW:0] zscale_q;
+  logic signed [1:0][ZW-1:0] zu_q;
+  logic signed [1:0][1:0][ZPartW-1:0] zgain_q;
+  logic [KappaW-1:0] zkappa_q;
+  logic [KappaW-1:0] zkappa_b_q;
+  logic [IsqExpW-1:0] zexp_q;
+  logic [2:0] zdfe_q;
+
+  // Multiply c by the inverse pivot of the last depth
+  always_ff @(posedge clk_i) begin
+    logic signed [TW-1:0] target;
+    for (int unsigned part = 0; part < 2; part++) begin
+      target = TW'($signed(step_work[1].c[MaxLayers-1][part]));
+      zscale_q[part][1] <= $signed(
+          target[TW-1:HalfW]
+      ) * $signed(
+          {1'b0, step_work[1].im[MaxLayers-1]}
+      );
+      zscale_q[part][0] <= $signed(
+          {1'b0, target[HalfW-1:0]}
+      ) * $signed(
+          {1'b0, step_work[1].im[MaxLayers-1]}
+      );
+    end
+    zexp_q   <= step_work[1].ie[MaxLayers-1];
+    zkappa_q <= step_work[1].kappa;
+    zdfe_q   <= {zdfe_q[1:0], step_work[1].dfe_en};
+  end
+
+  // Round to the S16.10 slice value
+  always_ff @(posedge clk_i) begin
+    for (int unsigned part = 0; part < 2; part++) begin
+      zu_q[part] <= ZW
+          '(sat_signed(round_scale(join_halves(zscale_q[part][1], zscale_q[part][0]), zexp_q), ZW));
+    end
+    zkappa_b_q <= zkappa_q;
+  end
+
+  // Apply the gain in two halves
+  always_ff @(posedge clk_i) begin
+    for (int unsigned part = 0; part < 2; part++) begin
+      zgain_q[part][1] <= $signed(zu_q[part][ZW-1:ZHalfW]) * $signed({1'b0, zkappa_b_q});
+      zgain_q[part][0] <= $signed({1'b0, zu_q[part][ZHalfW-1:0]}) * $signed({1'b0, zkappa_b_q});
+    end
+  end
+
+  // Round by 11 bits, only in exact mode with two layers
+  always_comb begin
+    logic signed [ZProdW-1:0] product;
+    for (int unsigned part = 0; part < 2; part++) begin
+      product = (ZProdW'($signed(zgain_q[part][1])) <<< ZHalfW) +
+          ZProdW'($signed(zgain_q[part][0])) + ZProdW'(1024);
+      z0_next[part] = ZW'(sat_signed(ScaleW'(product >>> 11), ZW));
+      if (!zdfe_q[2]) begin
+        z0_next[part] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Nearest levels and labels, back to real depths
+  // ---------------------------------------------------------------------------
+
+  logic sol_valid_q;
+  logic sol_last_q;
+  logic [OrderW-1:0] sol_order_q;
+  vol_order_sol_t sol_q;
+
+  function automatic logic [LevelW-1:0] nearest_level(logic signed [ShatW-1:0] estimate,
+                                                      vol_mod_e modulation);
+    int level;
+    int half;
+    half  = int'(levels_per_axis(modulation)) / 2;
+    level = (int'(estimate) >>> 11) + half;
+    if (level < 0) begin
+      level = 0;
+    end else if (level > 2 * half - 1) begin
+      level = 2 * half - 1;
+    end
+    return LevelW'(level);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sol_valid_q <= 1'b0;
+    end else begin
+      sol_valid_q <= step_valid[Steps];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    int unsigned shift;
+    int unsigned q;
+    logic [1:0][3:0] axis_bits;
+    shift = MaxLayers - int'(step_work[Steps].nt);
+    q = int'(bits_per_sym(step_work[Steps].modulation));
+    sol_last_q <= step_work[Steps].last;
+    sol_order_q <= step_work[Steps].order;
+    sol_q <= '0;
+    sol_q.z0 <= step_work[Steps].z0;
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      if (d < int'(step_work[Steps].nt)) begin
+        sol_q.c[d] <= step_work[Steps].c[2'(d+shift)];
+        sol_q.shat[d] <= step_work[Steps].sh[2'(d+shift)];
+        for (int unsigned part = 0; part < 2; part++) begin
+          axis_bits[part] = LevelBits[step_work[Steps].modulation][
+              nearest_level(step_work[Steps].sh[2'(d+shift)][part], step_work[Steps].modulation)];
+        end
+        for (int unsigned m = 0; m < 4; m++) begin
+          if (2 * m < q) begin
+            sol_q.nearest[d][q-1-2*m] <= axis_bits[0][m];
+            sol_q.nearest[d][q-2-2*m] <= axis_bits[1][m];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Collect the orderings of an RE and queue it
+  // ---------------------------------------------------------------------------
+
+  result_t result_q;
+  result_t result_next;
+  logic result_push;
+  logic result_valid;
+  logic side_valid;
+  result_t result_head;
+  side_t side_head;
+  side_t side_in;
+  logic result_full;
+  logic side_full;
+
+  always_comb begin
+    result_next = (sol_order_q == '0) ? '0 : result_q;
+    result_next[sol_order_q] = sol_q;
+  end
+
+  assign result_push = sol_valid_q && sol_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sol_valid_q) begin
+      result_q <= result_next;
+    end
+  end
+
+  assign side_in.re = re_i.re;
+  assign side_in.gconst = re_i.gconst;
+  assign side_in.fac = re_i.entry.fac;
+  assign side_in.erase = re_i.entry.erase;
+
+  vol_mf_fifo #(
+      .Depth (Slots),
+      .data_t(side_t)
+  ) u_side_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (accept),
+      .data_i (side_in),
+      .full_o (side_full),
+      .valid_o(side_valid),
+      .pop_i  (deliver),
+      .data_o (side_head)
+  );
+
+  vol_mf_fifo #(
+      .Depth (Slots),
+      .data_t(result_t)
+  ) u_result_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (result_push),
+      .data_i (result_next),
+      .full_o (result_full),
+      .valid_o(result_valid),
+      .pop_i  (deliver),
+      .data_o (result_head)
+  );
+
+  // Count REs accepted and not yet delivered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+    end else begin
+      in_use_q <= in_use_q + SlotW'(accept) - SlotW'(deliver);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  assign re_valid_o = result_valid && side_valid;
+  assign deliver = re_valid_o && re_ready_i;
+
+  always_comb begin
+    re_o = '0;
+    re_o.re = side_head.re;
+    re_o.gconst = side_head.gconst;
+    re_o.fac = side_head.fac;
+    re_o.erase = side_head.erase;
+    re_o.sol = result_head;
+  end
+
+`ifndef SYNTHESIS
+  // Input held until accepted
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   re_valid_i && !re_ready_o |=> re_valid_i && $stable(
+      re_i
+  ))
+  else $error("vol_mf: input changed before it was accepted");
+
+  // Output held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   re_valid_o && !re_ready_i |=> re_valid_o && $stable(
+      re_o
+  ))
+  else $error("vol_mf: output changed before it was taken");
+
+  // Never more REs than slots
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_use_q) <= Slots)
+  else $error("vol_mf: slot count overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !side_full)
+  else $error("vol_mf: side FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_push |-> !result_full)
+  else $error("vol_mf: result FIFO overflow");
+
+  // Both FIFOs deliver together
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid |-> side_valid)
+  else $error("vol_mf: result without its side fields");
+
+  // Supported layer counts
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   re_valid_i |-> re_i.re.tok.job.nt >= 3'd1 && re_i.re.tok.job.nt <= 3'(MaxLayers))
+  else $error("vol_mf: layer count out of range");
+`endif
 
 endmodule

@@ -1,0 +1,474 @@
+// Per-PAM minima and LLR bytes
+
+module vol_llr_out
+  import vol_pkg::*;
+#(
+    parameter vol_cfg_t Cfg = VolCfgDefault,
+    parameter type rec_t = logic
+) (
+    input logic clk_i,
+    // The reset also gates the assertions, which Verilator takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic final_valid_i,
+    // Only the pass index, the reference layer and the last flag are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input vol_pass_t final_pass_i,
+    input vol_llr_ctx_t final_ctx_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [Cfg.lanes-1:0][MetricW-1:0] final_metric_i,
+    input logic prior_valid_i,
+    input logic [DataW-1:0] prior_i,
+    output logic prior_pop_o,
+    output logic rec_valid_o,
+    input logic rec_ready_i,
+    output rec_t rec_o,
+    output logic re_credit_o,
+    output logic erase_valid_o,
+    output logic [JobSeqW-1:0] erase_jseq_o,
+    output logic [2:0] erase_count_o
+);
+
+  localparam int unsigned Rows = Cfg.lanes / MaxLevels;
+  localparam int unsigned Slots = LaneReInFlight + 4;
+  localparam int unsigned SlotW = $clog2(Slots + 1);
+  localparam int unsigned PtrW = $clog2(Slots);
+  localparam int unsigned MinDiffW = MetricW + 1;
+  localparam int unsigned DeltaLowW = 11;
+  localparam int unsigned PartW = MinDiffW + KoutW + 1;
+  localparam int unsigned SumW = PartW + DeltaLowW + 2;
+  localparam int unsigned ValueW = SumW - 18;
+
+  // Axis bits of every level, [modulation][level], inverse of axis_level
+  typedef logic [3:0][MaxLevels-1:0][3:0] level_tab_t;
+
+  function automatic level_tab_t level_bits_table();
+    level_tab_t tab;
+    tab = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
+        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam level_tab_t LevelBits = level_bits_table();
+
+  function automatic logic [MetricW-1:0] min2(logic [MetricW-1:0] a, logic [MetricW-1:0] b);
+    return (b < a) ? b : a;
+  endfunction
+
+  // Layer context that travels with the minima
+  typedef struct packed {
+    logic re_last;
+    logic [LayerW-1:0] layer;
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic apriori_en;
+    logic clip;
+    logic [2:0] clip_shift;
+    logic erase;
+    logic [2:0] erase_count;
+    logic [KoutW-1:0] k_out;
+    logic [MaxBits-1:0][LlrW-1:0] la;
+    logic [ReIdxW-1:0] re_idx;
+    logic [JobSeqW-1:0] jseq;
+    logic first_chunk;
+    logic last_chunk;
+  } layer_t;
+
+  // ---------------------------------------------------------------------------
+  // Track the RE under way and its a priori bytes
+  // ---------------------------------------------------------------------------
+
+  logic open_q;
+  logic opening;
+  logic [2:0] layers_q;
+  logic closing;
+  logic [DataW-1:0] prior_q;
+  logic [SlotW-1:0] reserved_q;
+  logic rec_pop;
+
+  assign opening = final_valid_i && !open_q;
+  assign closing = final_valid_i && final_pass_i.last_pass &&
+      (layers_q + 3'd1 >= final_ctx_i.tok.job.nt);
+  assign prior_pop_o = opening;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q     <= 1'b0;
+      layers_q   <= '0;
+      reserved_q <= '0;
+    end else begin
+      if (closing) begin
+        open_q   <= 1'b0;
+        layers_q <= '0;
+      end else begin
+        if (opening) begin
+          open_q <= 1'b1;
+        end
+        if (final_valid_i && final_pass_i.last_pass) begin
+          layers_q <= layers_q + 3'd1;
+        end
+      end
+      reserved_q <= reserved_q + SlotW'(opening) - SlotW'(rec_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (opening) begin
+      prior_q <= prior_i;
+    end
+  end
+
+  // Grant an RE while the queue can hold it and every RE in the lanes
+  assign re_credit_o = (32'(reserved_q) + LaneReInFlight + 1 <= Slots);
+
+  // ---------------------------------------------------------------------------
+  // Reduce the pass to row and column minima
+  // ---------------------------------------------------------------------------
+
+  logic pass_valid_q;
+  logic pass_last_q;
+  logic [3:0] pass_index_q;
+  layer_t pass_info_q;
+  logic [Rows-1:0][MetricW-1:0] row_min_q;
+  logic [MaxLevels-1:0][MetricW-1:0] col_min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_valid_q <= 1'b0;
+    end else begin
+      pass_valid_q <= final_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [MetricW-1:0] least;
+    for (int unsigned row = 0; row < Rows; row++) begin
+      least = final_metric_i[row*MaxLevels];
+      for (int unsigned col = 1; col < MaxLevels; col++) begin
+        least = min2(least, final_metric_i[row*MaxLevels+col]);
+      end
+      row_min_q[row] <= least;
+    end
+    for (int unsigned col = 0; col < MaxLevels; col++) begin
+      least = final_metric_i[col];
+      for (int unsigned row = 1; row < Rows; row++) begin
+        least = min2(least, final_metric_i[row*MaxLevels+col]);
+      end
+      col_min_q[col] <= least;
+    end
+    pass_last_q <= final_pass_i.last_pass;
+    pass_index_q <= final_pass_i.pass;
+    pass_info_q.re_last <= closing;
+    pass_info_q.layer <= final_pass_i.ref_layer;
+    pass_info_q.nt <= final_ctx_i.tok.job.nt;
+    pass_info_q.modulation <= final_ctx_i.tok.job.modulation;
+    pass_info_q.apriori_en <= final_ctx_i.tok.job.apriori_en;
+    pass_info_q.clip <= final_ctx_i.clip;
+    pass_info_q.clip_shift <= final_ctx_i.tok.job.clip_shift;
+    pass_info_q.erase <= final_ctx_i.erase[final_pass_i.ref_layer];
+    pass_info_q.erase_count <= 3'(erased_layers(final_ctx_i.erase, final_ctx_i.tok.job.nt));
+    pass_info_q.k_out <= final_ctx_i.k_out;
+    pass_info_q.la <= '0;
+    pass_info_q.re_idx <= final_ctx_i.tok.re_idx;
+    pass_info_q.jseq <= final_ctx_i.tok.job.jseq;
+    pass_info_q.first_chunk <= final_ctx_i.tok.first_chunk;
+    pass_info_q.last_chunk <= final_ctx_i.tok.last_chunk;
+  end
+
+  function automatic int unsigned erased_layers(logic [MaxLayers-1:0] erase, logic [2:0] nt);
+    int unsigned count;
+    count = 0;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      if (layer < int'(nt) && erase[layer]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Merge passes into per-PAM minima
+  // ---------------------------------------------------------------------------
+
+  logic [MaxLevels-1:0][MetricW-1:0] acc_i_q;
+  logic [MaxLevels-1:0][MetricW-1:0] acc_q_q;
+  logic [MaxLevels-1:0][MetricW-1:0] acc_i_next;
+  logic [MaxLevels-1:0][MetricW-1:0] acc_q_next;
+  logic layer_valid_q;
+  layer_t layer_q;
+  logic [1:0][MaxLevels-1:0][MetricW-1:0] layer_min_q;
+
+  always_comb begin
+    acc_i_next = acc_i_q;
+    for (int unsigned level = 0; level < MaxLevels; level++) begin
+      if (32'(pass_index_q) == level / Rows) begin
+        acc_i_next[level] = row_min_q[level%Rows];
+      end
+      acc_q_next[level] = (pass_index_q == '0) ? col_min_q[level] :
+          min2(acc_q_q[level], col_min_q[level]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass_valid_q) begin
+      acc_i_q <= acc_i_next;
+      acc_q_q <= acc_q_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_valid_q <= 1'b0;
+    end else begin
+      layer_valid_q <= pass_valid_q && pass_last_q;
+    end
+  end
+
+  // Pick the a priori bytes of the layer from the RE under way
+  always_ff @(posedge clk_i) begin
+    int unsigned q;
+    q = int'(bits_per_sym(pass_info_q.modulation));
+    layer_min_q[0] <= acc_i_next;
+    layer_min_q[1] <= acc_q_next;
+    layer_q <= pass_info_q;
+    for (int unsigned b = 0; b < MaxBits; b++) begin
+      layer_q.la[b] <= (b < q && pass_info_q.apriori_en) ?
+          prior_q[8*(int'(pass_info_q.layer)*q+b)+:8] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Minima per bit value, difference, scaling and output format
+  // ---------------------------------------------------------------------------
+
+  logic [3:0] bit_valid_q;
+  layer_t [3:0] bit_info_q;
+  logic [1:0][3:0][1:0][MetricW-1:0] bit_min_q;  // [axis][axis bit][bit value]
+  logic signed [1:0][3:0][MinDiffW-1:0] delta_q;
+  logic signed [1:0][3:0][1:0][PartW-1:0] part_q;  // [axis][axis bit][hi/lo]
+  logic signed [1:0][3:0][ValueW-1:0] value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bit_valid_q <= '0;
+    end else begin
+      bit_valid_q <= {bit_valid_q[2:0], layer_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bit_info_q <= {bit_info_q[2:0], layer_q};
+  end
+
+  // Find the least metric with each bit value
+  always_ff @(posedge clk_i) begin
+    int unsigned levels;
+    logic [MetricW-1:0] least_one;
+    logic [MetricW-1:0] least_zero;
+    levels = int'(levels_per_axis(layer_q.modulation));
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        least_one  = MetricMax;
+        least_zero = MetricMax;
+        for (int unsigned level = 0; level < MaxLevels; level++) begin
+          if (level < levels) begin
+            if (LevelBits[layer_q.modulation][level][m]) begin
+              least_one = min2(least_one, layer_min_q[axis][level]);
+            end else begin
+              least_zero = min2(least_zero, layer_min_q[axis][level]);
+            end
+          end
+        end
+        bit_min_q[axis][m][1] <= least_one;
+        bit_min_q[axis][m][0] <= least_zero;
+      end
+    end
+  end
+
+  // Subtract the bit-zero minimum
+  always_ff @(posedge clk_i) begin
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        delta_q[axis][m] <= $signed({1'b0, bit_min_q[axis][m][1]}) -
+            $signed({1'b0, bit_min_q[axis][m][0]});
+      end
+    end
+  end
+
+  // Multiply by K_out in two halves
+  always_ff @(posedge clk_i) begin
+    logic signed [MinDiffW-1:0] delta;
+    logic signed [KoutW:0] gain;
+    gain = $signed({1'b0, bit_info_q[1].k_out});
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        delta = delta_q[axis][m];
+        part_q[axis][m][1] <= $signed(delta[MinDiffW-1:DeltaLowW]) * gain;
+        part_q[axis][m][0] <= $signed({1'b0, delta[DeltaLowW-1:0]}) * gain;
+      end
+    end
+  end
+
+  // Round by 18 bits and subtract the a priori byte in the same sum
+  always_ff @(posedge clk_i) begin
+    logic signed [SumW-1:0] sum;
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        sum = (SumW'($signed(part_q[axis][m][1])) <<< DeltaLowW) + SumW'($signed(part_q[axis][m][0])
+            ) + SumW'(1 << 17) - (SumW'($signed(bit_info_q[2].la[2*m+axis])) <<< 18);
+        value_q[axis][m] <= ValueW'(sum >>> 18);
+      end
+    end
+  end
+
+  // Clip, erase and saturate
+  logic [MaxBits-1:0][LlrW-1:0] layer_bytes;
+
+  always_comb begin
+    logic signed [ValueW-1:0] value;
+    logic [ValueW-1:0] magnitude;
+    layer_bytes = '0;
+    for (int unsigned b = 0; b < MaxBits; b++) begin
+      magnitude = '0;
+      value = value_q[b%2][b/2];
+      if (bit_info_q[3].clip) begin
+        magnitude = value[ValueW-1] ? ValueW'(-value) : ValueW'(value);
+        magnitude = magnitude >> bit_info_q[3].clip_shift;
+        value = value[ValueW-1] ? -$signed(magnitude) : $signed(magnitude);
+      end
+      if (bit_info_q[3].erase) begin
+        layer_bytes[b] = '0;
+      end else if (value > $signed(ValueW'(127))) begin
+        layer_bytes[b] = 8'sd127;
+      end else if (value < -$signed(ValueW'(127))) begin
+        layer_bytes[b] = -8'sd127;
+      end else begin
+        layer_bytes[b] = LlrW'(value);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assemble the RE and queue it for packing
+  // ---------------------------------------------------------------------------
+
+  logic [MaxLayers*MaxBits-1:0][LlrW-1:0] asm_q;
+  logic [MaxLayers*MaxBits-1:0][LlrW-1:0] asm_next;
+  logic [MaxLayers-1:0] asm_done_q;
+  logic rec_push;
+  rec_t rec_in;
+  rec_t [Slots-1:0] rec_mem_q;
+  logic [PtrW-1:0] rec_write_q;
+  logic [PtrW-1:0] rec_read_q;
+  logic [SlotW-1:0] rec_count_q;
+
+  always_comb begin
+    int unsigned q;
+    q = int'(bits_per_sym(bit_info_q[3].modulation));
+    asm_next = asm_q;
+    for (int unsigned b = 0; b < MaxBits; b++) begin
+      if (b < q) begin
+        asm_next[int'(bit_info_q[3].layer)*q+b] = layer_bytes[b];
+      end
+    end
+  end
+
+  assign rec_push = bit_valid_q[3] && bit_info_q[3].re_last;
+
+  always_ff @(posedge clk_i) begin
+    if (bit_valid_q[3]) begin
+      asm_q <= rec_push ? '0 : asm_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_done_q <= '0;
+    end else if (bit_valid_q[3]) begin
+      asm_done_q <= rec_push ? '0 : (asm_done_q | (MaxLayers'(1) << bit_info_q[3].layer));
+    end
+  end
+
+  // Byte count and offset of the RE in its first beat
+  always_comb begin
+    int unsigned count;
+    count = int'(bit_info_q[3].nt) * int'(bits_per_sym(bit_info_q[3].modulation));
+    rec_in = '0;
+    rec_in.data = asm_next;
+    rec_in.count = 6'(count);
+    rec_in.offset = 5'(int'(bit_info_q[3].re_idx[4:0]) * count);
+    rec_in.first_chunk = bit_info_q[3].first_chunk;
+    rec_in.last_chunk = bit_info_q[3].last_chunk;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_write_q <= '0;
+      rec_read_q  <= '0;
+      rec_count_q <= '0;
+    end else begin
+      if (rec_push) begin
+        rec_write_q <= (32'(rec_write_q) == Slots - 1) ? '0 : rec_write_q + 1'b1;
+      end
+      if (rec_pop) begin
+        rec_read_q <= (32'(rec_read_q) == Slots - 1) ? '0 : rec_read_q + 1'b1;
+      end
+      rec_count_q <= rec_count_q + SlotW'(rec_push) - SlotW'(rec_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_push) begin
+      rec_mem_q[rec_write_q] <= rec_in;
+    end
+  end
+
+  assign rec_valid_o = (rec_count_q != '0);
+  assign rec_o = rec_mem_q[rec_read_q];
+  assign rec_pop = rec_valid_o && rec_ready_i;
+
+  // Report the erased layers of each RE
+  assign erase_valid_o = rec_push && (bit_info_q[3].erase_count != '0);
+  assign erase_jseq_o = bit_info_q[3].jseq;
+  assign erase_count_o = bit_info_q[3].erase_count;
+
+`ifndef SYNTHESIS
+  // Lane grid in whole rows
+  initial begin
+    assert (Cfg.lanes % MaxLevels == 0 && Cfg.lanes <= MaxPoints)
+    else $error("vol_llr_out: lane count must be a multiple of 16 up to 256");
+  end
+
+  // Credit never overrun
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q) <= Slots)
+  else $error("vol_llr_out: more REs than the credit allows");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> 32'(rec_count_q) < Slots)
+  else $error("vol_llr_out: RE queue overflow");
+
+  // The a priori bytes of an RE are there when it starts
+  assert property (@(posedge clk_i) disable iff (!rst_ni) opening |-> prior_valid_i)
+  else $error("vol_llr_out: RE started without its a priori record");
+
+  // Every pass of an RE carries the same token
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   final_valid_i && open_q |-> final_ctx_i.tok == $past(
+      final_ctx_i.tok
+  ))
+  else $error("vol_llr_out: passes of two REs interleaved");
+
+  // Exactly one set of bytes per layer, all layers before the RE leaves
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bit_valid_q[3] |-> !asm_done_q[bit_info_q[3].layer])
+  else $error("vol_llr_out: layer delivered twice");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rec_push |-> (asm_done_q | (MaxLayers'(1) << bit_info_q[3].layer))
+                   == MaxLayers'((1 << bit_info_q[3].nt) - 1))
+  else $error("vol_llr_out: RE left with a layer missing");
+`endif
+
+endmodule
