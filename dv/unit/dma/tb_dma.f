@@ -1,0 +1,8 @@
+rtl/vol_pkg.sv
+rtl/vol_ram_1r1w.sv
+rtl/vol_dma_fifo.sv
+rtl/vol_dma_rd_stream.sv
+rtl/vol_dma_rd.sv
+rtl/vol_dma_wr.sv
+rtl/vol_dma.sv
+dv/unit/dma/tb_dma.sv
