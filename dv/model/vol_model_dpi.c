@@ -1,0 +1,262 @@
+/* DPI entry points of the reference model */
+
+#include <string.h>
+
+#include "vol_model_dpi.h"
+
+static void make_const(int mant, int exp, int mod, int llr_scale, vol_grp_const_t *gc)
+{
+  vol_grp_const(mant, exp, 0, mod, llr_scale, gc);
+}
+
+static void unpack_g(const long long *g, vol_cplx_t out[VOL_MAX_LAYERS][VOL_MAX_LAYERS])
+{
+  int k;
+  int l;
+  for (k = 0; k < VOL_MAX_LAYERS; k++) {
+    for (l = 0; l < VOL_MAX_LAYERS; l++) {
+      out[k][l].re = g[(k * 4 + l) * 2];
+      out[k][l].im = g[(k * 4 + l) * 2 + 1];
+    }
+  }
+}
+
+static void unpack_order(const long long *l, const long long *inv, const int *layer, vol_order_t *o)
+{
+  int i;
+  int j;
+  memset(o, 0, sizeof(*o));
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    o->layer[i] = layer[i];
+    o->d[i] = inv[i * 3];
+    o->im[i] = inv[i * 3 + 1];
+    o->ie[i] = (int)inv[i * 3 + 2];
+    for (j = 0; j < VOL_MAX_LAYERS; j++) {
+      o->l[i][j].re = l[(i * 4 + j) * 2];
+      o->l[i][j].im = l[(i * 4 + j) * 2 + 1];
+    }
+  }
+}
+
+int vol_dpi_isq(long long x, int f, long long *y, int *k)
+{
+  int64_t yy;
+  vol_isq((uint64_t)x, f, &yy, k);
+  *y = yy;
+  return 0;
+}
+
+int vol_dpi_n0(const int *diag, int nr, int e_h, int e_r, int n0_floor, int *mant, int *exp)
+{
+  uint16_t d[VOL_MAX_ANT];
+  int64_t m;
+  int r;
+  int clamped;
+  for (r = 0; r < VOL_MAX_ANT; r++) {
+    d[r] = (uint16_t)diag[r];
+  }
+  clamped = vol_n0(d, nr, e_h, e_r, (uint32_t)n0_floor, &m, exp);
+  *mant = (int)m;
+  return clamped;
+}
+
+void vol_dpi_grp_const(int mant, int exp, int mod, int llr_scale, long long *out)
+{
+  vol_grp_const_t gc;
+  make_const(mant, exp, mod, llr_scale, &gc);
+  out[0] = gc.mcq2;
+  out[1] = gc.load;
+  out[2] = gc.rm;
+  out[3] = gc.kin;
+  out[4] = gc.kout;
+}
+
+void vol_dpi_gram(const int *h, int nr, int nt, int mod, int mant, int exp, long long *hs, long long *g)
+{
+  vol_cplx_t hc[VOL_MAX_ANT][VOL_MAX_LAYERS];
+  vol_grp_const_t gc;
+  vol_gram_t gram;
+  int r;
+  int l;
+
+  for (r = 0; r < VOL_MAX_ANT; r++) {
+    for (l = 0; l < VOL_MAX_LAYERS; l++) {
+      hc[r][l].re = h[(r * 4 + l) * 2];
+      hc[r][l].im = h[(r * 4 + l) * 2 + 1];
+    }
+  }
+  make_const(mant, exp, mod, 16, &gc);
+  vol_gram(hc, nr, nt, mod, &gc, &gram);
+  for (r = 0; r < VOL_MAX_ANT; r++) {
+    for (l = 0; l < VOL_MAX_LAYERS; l++) {
+      hs[(r * 4 + l) * 2] = gram.hs[r][l].re;
+      hs[(r * 4 + l) * 2 + 1] = gram.hs[r][l].im;
+      g[(r * 4 + l) * 2] = gram.g[r][l].re;
+      g[(r * 4 + l) * 2 + 1] = gram.g[r][l].im;
+    }
+  }
+}
+
+int vol_dpi_chol(int mode, int nt, int mod, int mant, int exp, int pivot_floor, const long long *g, long long *l,
+                 long long *inv, long long *dfe, int *layer, long long *pivot, int *erased)
+{
+  vol_cplx_t gc_in[VOL_MAX_LAYERS][VOL_MAX_LAYERS];
+  vol_grp_const_t gc;
+  vol_factor_t f;
+  int t;
+  int i;
+  int j;
+
+  unpack_g(g, gc_in);
+  make_const(mant, exp, mod, 16, &gc);
+  vol_chol(gc_in, mode, nt, mod, &gc, (uint32_t)pivot_floor, &f);
+  for (t = 0; t < VOL_MAX_ORDERS; t++) {
+    const vol_order_t *o = &f.ord[t];
+    for (i = 0; i < VOL_MAX_LAYERS; i++) {
+      layer[t * 4 + i] = t < f.norders && i < nt ? o->layer[i] : 0;
+      inv[(t * 4 + i) * 3] = o->d[i];
+      inv[(t * 4 + i) * 3 + 1] = o->im[i];
+      inv[(t * 4 + i) * 3 + 2] = o->ie[i];
+      for (j = 0; j < VOL_MAX_LAYERS; j++) {
+        l[((t * 4 + i) * 4 + j) * 2] = o->l[i][j].re;
+        l[((t * 4 + i) * 4 + j) * 2 + 1] = o->l[i][j].im;
+      }
+    }
+    dfe[t * 3] = o->kappa;
+    dfe[t * 3 + 1] = o->dfe.re;
+    dfe[t * 3 + 2] = o->dfe.im;
+  }
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    pivot[i] = f.pivot[i];
+    erased[i] = f.erased[i];
+  }
+  return f.norders;
+}
+
+void vol_dpi_mf_b(const long long *hs, const int *y, int nr, int nt, int exp, long long *b)
+{
+  vol_gram_t gram;
+  vol_cplx_t yc[VOL_MAX_ANT];
+  vol_cplx_t bc[VOL_MAX_LAYERS];
+  int r;
+  int l;
+
+  memset(&gram, 0, sizeof(gram));
+  for (r = 0; r < VOL_MAX_ANT; r++) {
+    yc[r].re = y[r * 2];
+    yc[r].im = y[r * 2 + 1];
+    for (l = 0; l < VOL_MAX_LAYERS; l++) {
+      gram.hs[r][l].re = hs[(r * 4 + l) * 2];
+      gram.hs[r][l].im = hs[(r * 4 + l) * 2 + 1];
+    }
+  }
+  vol_mf_b(&gram, yc, nr, nt, exp, bc);
+  for (l = 0; l < VOL_MAX_LAYERS; l++) {
+    b[l * 2] = bc[l].re;
+    b[l * 2 + 1] = bc[l].im;
+  }
+}
+
+void vol_dpi_mf_solve(int mode, int nt, int mod, const long long *l, const long long *inv, long long kappa,
+                      const int *layer, const long long *b, long long *c, long long *sh, int *ah, long long *z0)
+{
+  vol_order_t o;
+  vol_cplx_t bc[VOL_MAX_LAYERS];
+  vol_target_t tgt;
+  int i;
+
+  unpack_order(l, inv, layer, &o);
+  o.kappa = kappa;
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    bc[i].re = b[i * 2];
+    bc[i].im = b[i * 2 + 1];
+  }
+  vol_mf_solve(&o, mode, nt, mod, bc, &tgt);
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    c[i * 2] = tgt.c[i].re;
+    c[i * 2 + 1] = tgt.c[i].im;
+    sh[i * 2] = tgt.sh[i].re;
+    sh[i * 2 + 1] = tgt.sh[i].im;
+    ah[i * 2] = tgt.ah_i[i];
+    ah[i * 2 + 1] = tgt.ah_q[i];
+  }
+  z0[0] = tgt.z0.re;
+  z0[1] = tgt.z0.im;
+}
+
+void vol_dpi_costs(int nt, int mod, int mant, int exp, int llr_scale, int apriori_en, const int *la, long long *cost)
+{
+  vol_grp_const_t gc;
+  vol_costs_t costs;
+  int8_t la_bytes[32];
+  int i;
+  int axis;
+  int j;
+
+  make_const(mant, exp, mod, llr_scale, &gc);
+  for (i = 0; i < 32; i++) {
+    la_bytes[i] = (int8_t)la[i];
+  }
+  vol_costs(nt, mod, &gc, apriori_en, la_bytes, &costs);
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    for (axis = 0; axis < 2; axis++) {
+      for (j = 0; j < VOL_MAX_LEVELS; j++) {
+        cost[(i * 2 + axis) * 16 + j] = costs.cost[i][axis][j];
+      }
+    }
+  }
+}
+
+void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long *dfe, const int *layer,
+                           const long long *c, const long long *z0, const long long *cost, long long *metric)
+{
+  vol_order_t o;
+  vol_target_t tgt;
+  vol_costs_t costs;
+  int64_t m[VOL_GRID];
+  long long inv[12];
+  int i;
+  int axis;
+  int j;
+
+  memset(inv, 0, sizeof(inv));
+  unpack_order(l, inv, layer, &o);
+  o.dfe.re = dfe[0];
+  o.dfe.im = dfe[1];
+  memset(&tgt, 0, sizeof(tgt));
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    tgt.c[i].re = c[i * 2];
+    tgt.c[i].im = c[i * 2 + 1];
+    for (axis = 0; axis < 2; axis++) {
+      for (j = 0; j < VOL_MAX_LEVELS; j++) {
+        costs.cost[i][axis][j] = cost[(i * 2 + axis) * 16 + j];
+      }
+    }
+  }
+  tgt.z0.re = z0[0];
+  tgt.z0.im = z0[1];
+  vol_sweep_metrics(nt, mod, &o, &tgt, &costs, m);
+  for (i = 0; i < VOL_GRID; i++) {
+    metric[i] = m[i];
+  }
+}
+
+void vol_dpi_llr_layer(int mod, const long long *metric, long long kout, int apriori_en, const int *la, int clipped,
+                       int clip_shift, int erased, int *llr)
+{
+  int64_t m[VOL_GRID];
+  int8_t la_bytes[8];
+  int8_t out[8];
+  int i;
+
+  for (i = 0; i < VOL_GRID; i++) {
+    m[i] = metric[i];
+  }
+  for (i = 0; i < 8; i++) {
+    la_bytes[i] = (int8_t)la[i];
+  }
+  vol_llr_layer(mod, m, kout, apriori_en, la_bytes, clipped, clip_shift, erased, out);
+  for (i = 0; i < 8; i++) {
+    llr[i] = i < vol_bits(mod) ? out[i] : 0;
+  }
+}
