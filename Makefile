@@ -5,8 +5,6 @@ LOGS := $(BUILD)/logs
 SEED ?= 1
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
-CC ?= gcc
-CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -fPIC
 
 include tools/tools.mk
 
@@ -15,7 +13,6 @@ LAYOUT_F := rtl/vol_layout.f
 RTL_SV := $(shell grep -h '^rtl/.*\.sv$$' $(RTL_F) $(LAYOUT_F))
 FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv)
 
-MODEL_C := $(filter-out dv/model/test_model.c,$(wildcard dv/model/*.c))
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall

@@ -6,7 +6,12 @@ rtl/vol_ram_sp.sv
 rtl/vol_ram_1r1w.sv
 rtl/vol_csr.sv
 rtl/vol_mon.sv
+rtl/vol_seq_end.sv
 rtl/vol_seq.sv
+rtl/vol_dma_fifo.sv
+rtl/vol_dma_rd_stream.sv
+rtl/vol_dma_rd.sv
+rtl/vol_dma_wr.sv
 rtl/vol_dma.sv
 rtl/vol_ingest_float.sv
 rtl/vol_ingest.sv
