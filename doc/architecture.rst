@@ -79,6 +79,307 @@ estimate entry to the RE when it is read. Nothing downstream of the chbuf read
 is looked up by half index, so a half can be reused by the next group as soon
 as its last entry read has happened.
 
+Schedule
+--------
+
+``vol_seq`` takes checked jobs from ``vol_csr`` in queue order and cuts each
+job into channel groups of up to 48 subcarriers. Every group has two phases.
+Prep reads the group record and the group's channel entries and fills one
+half of ``vol_chbuf`` with the factors of every estimate. Detect streams the
+group's REs past those factors, symbol by symbol. Groups take the two halves
+in turn, across job boundaries, and the prep of the next group (which may
+belong to the next job) runs while the current group is detected. Tokens are
+issued on a fixed cadence, so the time of a job depends on its shape alone.
+Memory backpressure can delay the schedule, but no value that is read changes
+it.
+
+Every command and token carries the job sequence number ``jseq``. It is the
+index of the job's entry in the in-order job-end FIFO (16 entries, as deep as
+the job queue) and is allocated when the job leaves the queue, malformed jobs
+included. The first job after reset gets 0, and each later job gets the next
+number modulo 16.
+
+Groups
+~~~~~~
+
+A job of ``NSC`` subcarriers has ``G = ceil(NSC/48)`` groups. Group ``g``
+covers subcarriers ``48g`` to ``48g + n_g - 1``. With ``D = DENSITY``, the
+group uses the estimates below, and the estimate of subcarrier ``k`` within
+the group is ``(k - 48g) >> D``.
+
+.. list-table:: Quantities of group g
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Subcarriers ``n_g``
+     - ``min(48, NSC - 48g)``, so only the last group can have 12, 24 or 36
+   * - First estimate
+     - ``(48g) >> D``
+   * - Estimates ``n_est``
+     - ``n_g >> D``
+   * - Half
+     - ``i mod 2``, where ``i`` counts the groups of all good jobs since reset, starting at 0
+   * - Last group
+     - ``g = G - 1``
+
+RE slot
+~~~~~~~
+
+The RE slot ``L`` is the least number of cycles between two tokens. It
+depends on the job's shape only.
+
+.. list-table:: RE slot per mode
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Mode
+     - ``L``
+   * - Exact, ``NT`` of 1 or 2
+     - 4
+   * - Linear
+     - 4
+   * - Trellis
+     - ``max(4, passes)``
+
+With ``M`` constellation points, ``S_0 = 1`` and ``S_i = min(U*P, S_(i-1)*M)``
+survivors after depth ``i``, a trellis RE takes
+
+  ``passes = sum over i = 1..NT of N_i * ceil(S_(i-1)*M / lanes)``
+
+where ``lanes`` is the number of metric lanes (256 in the full build) and
+``N_i`` is the number of distinct search prefixes at depth ``i``, because
+orderings that share a prefix search it once.
+
+.. list-table:: Distinct prefixes per depth
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - ``NT``
+     - ``N_1``
+     - ``N_2``
+     - ``N_3``
+     - ``N_4``
+   * - 1
+     - 1
+     -
+     -
+     -
+   * - 2
+     - 2
+     - 2
+     -
+     -
+   * - 3
+     - 2
+     - 3
+     - 3
+     -
+   * - 4
+     - 2
+     - 2
+     - 4
+     - 4
+
+For example, (U, P) = (4, 4) at 4x4 16-QAM and U = P = 1 at 4x4 256-QAM both
+give ``L = 12``.
+
+Order of commands and tokens
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each stream below is issued in job order, and within a job in the order
+given. The order between different streams is set by the timing rules of the
+next section only.
+
+For every group of a good job, one prep command and two reads are presented
+together.
+
+.. list-table:: Commands of group g at prep
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stream
+     - Fields
+   * - Prep command
+     - Job fields, half, ``n_est``, first estimate, last group, global registers of the job
+   * - Group record read
+     - Address ``GRP_ADDR + 64g``, 64 bytes, records of 32 bytes
+   * - Channel read
+     - Address ``CH_ADDR + first estimate * E``, ``n_est * E`` bytes, records of 32 bytes, where ``E`` is 32 when ``NR*NT`` is at most 8 and 64 otherwise
+
+Detection walks the groups in order, the symbols ``s = 0 .. NSYM-1`` of each
+group, and the subcarriers of each symbol in ascending order. The REs of one
+group and one symbol form a chunk, which starts at RE index
+``r0 = s*NSC + 48g``. With ``q`` bits per symbol, every chunk has the
+following commands, presented together.
+
+.. list-table:: Commands of one chunk
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stream
+     - Fields
+   * - Sample read
+     - Address ``Y_ADDR + r0*NR*4``, ``n_g*NR*4`` bytes, records of ``NR*4`` bytes
+   * - A priori read (only with ``APRIORI_EN``)
+     - Address ``LA_ADDR + r0*NT*q``, ``n_g*NT*q`` bytes, records of ``NT*q`` bytes
+   * - LLR write
+     - Address ``LLR_ADDR + 32*floor(r0*NT*q / 32)``, beats ``floor((r0*NT*q + n_g*NT*q - 1)/32) - floor(r0*NT*q / 32) + 1``
+
+The chunk's ``n_g`` tokens follow in subcarrier order. A token carries the
+job fields, the half, and the values below for subcarrier ``k`` of symbol
+``s``.
+
+.. list-table:: Token fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``est``
+     - ``(k - 48g) >> D``
+   * - ``sym``
+     - ``s``
+   * - ``re_idx``
+     - ``s*NSC + k``
+   * - ``first_chunk``, ``last_chunk``
+     - First and last RE of the chunk
+   * - ``last_sym``
+     - ``s = NSYM - 1``
+   * - ``last_group``
+     - Last RE of the group's last symbol
+   * - ``last_job``
+     - Last RE of the job's last group
+
+A malformed job issues no prep command, read, LLR write or token.
+
+Timing rules
+~~~~~~~~~~~~
+
+Tokens follow a slot counter. After a token is accepted, the next one is
+offered ``L`` cycles later at the earliest, where ``L`` is the slot of the
+accepted token's job. As long as ``vol_ingest`` accepts every token at once
+and the reads are ahead, tokens are exactly ``L`` cycles apart, also from one
+group or job to the next, and the detection of a job takes
+``NSC * NSYM * L`` cycles.
+
+The chunk commands run ahead of the tokens to hide the read latency. A chunk
+is started only when at most 96 REs, its own included, have their commands
+issued but no token yet. The tokens of a chunk wait until every command of
+the chunk has been accepted. At four cycles per RE, a chunk of 48 REs is
+therefore issued at least 192 cycles before its first token, which covers
+100 cycles of memory latency. The memory master applies its own
+backpressure on top of this window.
+
+The prep of a group is presented when the commands of the group before it
+have all been accepted and its half is free for it. A half is free when it
+holds no group, or when it holds exactly one group whose first token of its
+last symbol has been issued. A half stops holding a group when ``vol_chbuf``
+reports the release of that half, which it does after it has read the
+group's last RE. So a half holds at most two groups, the older one being
+read and the newer one being written, and at most three groups are prepared
+ahead of the token stream.
+
+Reuse of a half during its last symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The newer group of a half may start prep while the older group still reads
+the same half in its last symbol. ``vol_chbuf`` keeps the two apart entry by
+entry:
+
+* It writes entry ``e`` of the newer group only after the older group has read entry ``e`` for the last time, that is after it has read an RE with ``last_sym`` whose ``est`` exceeds ``e``, or after the release of the older group.
+* It takes the group constants of the newer group only at the release of the older group.
+* It holds back an RE whose entry has not yet been written by its own group's prep.
+
+A held write stalls only the prep path, and the older group's reads never
+depend on it, because every read command of its last symbol was issued before
+the newer prep started. This rule also bounds the number of group contexts
+that ``vol_ingest`` holds before their first token to three.
+
+Prep and detect time per shape
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Detection of group ``g`` takes ``Det_g = n_g * NSYM * L`` cycles. Prep
+delivers the first entry of a group ``T_first = T_mem + T_prep`` cycles after
+its prep command and one entry every ``c`` cycles after that, where ``T_mem``
+is the read latency of the group's channel records and ``T_prep`` the latency
+of the prep path. The prep path is sized for ``T_prep + 48c`` of at most 192
+cycles at ``NT`` of 1 or 2, and for ``c = 12`` at ``NT`` of 3 and 4.
+
+Take three consecutive groups ``a``, ``b`` and ``z`` of the token stream,
+where ``z`` uses the half of ``a``. The prep of ``z`` starts at the first
+token of the last symbol of ``a``, and the detection of ``z`` follows the
+last tokens of ``a`` and ``b``, so the first RE of ``z`` waits
+
+  ``W = max(0, T_first - n_a * L - Det_b)``
+
+cycles, and later entries arrive in time as long as ``c`` is at most
+``L * 2^D``. Had the prep of ``z`` waited for the release of ``a``, it would
+start ``Δ`` cycles after the last token of ``a``, where ``Δ`` is the latency
+from a token to its chbuf read, and the wait would be
+``max(0, T_first + Δ - Det_b)``. The table gives both for
+``T_mem = 100``, ``T_prep = 90`` and ``L = 4``.
+
+.. list-table:: Wait before detection of a group
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Stream of jobs
+     - ``n_a * L + Det_b``
+     - ``W``
+     - ``W`` if prep waited for the release
+   * - 48 subcarriers, ``NSYM`` = 12 (use case 1)
+     - 2496
+     - 0
+     - 0
+   * - 48 subcarriers, ``NSYM`` = 1, several groups per job
+     - 384
+     - 0
+     - ``Δ - 2``
+   * - ``NSC`` = 60, ``NSYM`` = 1, density 1 (groups of 48 and 12)
+     - 240
+     - 0
+     - ``142 + Δ``
+   * - ``NSC`` = 12, ``NSYM`` = 1
+     - 96
+     - 94
+     - ``142 + Δ``
+
+The last row is the one case the two halves cannot hide, because two groups
+of 12 REs last less than one prep latency. Such a stream settles at one group
+every ``T_first / 2`` cycles, about 95 cycles for 12 REs. A change of mode,
+``NT`` or modulation between jobs costs no drain in ``vol_seq``.
+
+Job end
+~~~~~~~
+
+A job is complete when all of its tokens have been issued and every LLR write
+command issued for it has been reported done by the memory master. The
+status stage takes complete jobs in ``jseq`` order. For a job with an aligned
+``STATUS_ADDR`` it points ``rec_jseq_o`` at the job, takes the monitor's
+record one cycle later, replaces the tag, code and field with the job's own,
+and issues a one-beat status write with the record as its data. The status
+writes of several jobs can be outstanding together. A job without a status
+record (misaligned ``STATUS_ADDR``, field 15) passes the status stage at once.
+
+The head job ends when its status write has been reported done, or as soon
+as it has passed the status stage when it writes no record. ``job_end_valid_o``
+then carries its ``jseq``, tag, code, field, failing address and whether the
+record was written. When the status write was reported with an error, a
+second report follows in the next cycle with the same ``jseq`` and tag, code
+STATUS_ERR, field 0 and ``STATUS_ADDR`` as the failing address. It is an
+error report of the same job and not a second job end. A malformed job
+enters the FIFO complete, so it ends in order and never delays the prep of
+the next job.
+
+The first read or LLR write error reported for a job sets its code to
+READ_ERR or WRITE_ERR with the reported address, and later errors of the
+same job are ignored. An error never changes the schedule. The job still
+issues every command and token, and the memory master drops its data.
+``job_start_valid_o`` marks the cycle in which a job leaves the queue, and
+``busy_o`` is high while any job holds an entry of the job-end FIFO.
+
 Notation
 --------
 
@@ -499,3 +800,39 @@ any order.
 A positive LLR favours 0. An RE yields ``NT q`` bytes, layer 0 first, each
 layer in bit order ``b0 .. b(q-1)``. The per-PAM minima give the same value as
 the minimum over every symbol whose bit ``b`` has the given value.
+
+Rules for corner cases
+----------------------
+
+* The single factor of linear mode uses the natural ordering (0 to ``NT-1``).
+* The second ordering of a pair that shares depths also takes the floored
+  pivots ``d`` of the shared depths from the first ordering.
+* A malformed job reports ``WORST_PIVOT = 0xFFFFFF``, and so does a job whose
+  layer pivots are not formed (``NT`` of 3 or 4).
+* In exact mode with a priori input, the depth-2 lane adds the full cost of
+  the sliced layer (bias and prior). Only the slice decision ignores the prior.
+* ``FLOORS`` counts an erased layer once per estimate, and ``ERASURES`` once
+  per RE that uses the estimate.
+* The layer pivot uses the exact ``CQINV`` while the loading uses the rounded
+  ``CQ2``, which biases the pivot by at most 0.13% (256-QAM).
+
+Departures from the plan
+------------------------
+
+The design follows the plan of the block with these changes, each made to
+close a case that the plan left open:
+
+* The group constants are attached to every RE at the chbuf read, and the job
+  fields travel with every RE from its token. In the plan, ``vol_llr`` read
+  the group context by half index, and a context could be overwritten by the
+  next-but-one group while the last REs of its previous owner were still in
+  the pipeline.
+* A half of ``vol_chbuf`` can take the prep of its next group during the last
+  symbol of its current group, entry by entry. In the plan, groups of 48 and
+  12 subcarriers alternating at one symbol made detection wait.
+* Lane results are indexed by the level pair of the reference layer rather
+  than by the symbol label, so that the per-PAM minima need no crossbar.
+* The a priori cost is rounded per bit before it is summed per level, so that
+  a table takes one multiply per bit instead of one per level.
+* ``CYCLES`` of the status record ends at the job's last LLR beat, so that
+  write latency and dropped writes after a bus error do not change it.
