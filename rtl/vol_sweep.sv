@@ -16,9 +16,423 @@ module vol_sweep
     output logic ctx_valid_o,
     output vol_llr_ctx_t ctx_o,
     input logic res_valid_i,
+    // Only the header of a result is read
+    // verilator lint_off UNUSEDSIGNAL
     input vol_pass_t res_pass_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [Cfg.lanes-1:0][MetricW-1:0] res_metric_i,
     input logic llr_credit_i
 );
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned GridSize = MaxLevels * MaxLevels;
+  localparam int unsigned MaxPasses = (GridSize + Lanes - 1) / Lanes;
+  localparam int unsigned PassW = 4;
+  // Hold enough REs for the depth-1 passes that fill one round trip through the lanes
+  localparam int unsigned SlotCount = (LaneLatency + 2) / 2;
+  localparam int unsigned SlotW = (SlotCount > 1) ? $clog2(SlotCount) : 1;
+  localparam int unsigned SlotCountW = $clog2(SlotCount + 1);
+  localparam int unsigned FlightW = $clog2(LaneReInFlight + 1);
+  localparam int unsigned DfeProdW = DfeW + 4;
+  localparam int unsigned ZTabW = ZW + 1;
+  localparam int unsigned ZSumW = ZW + 2;
+  localparam int unsigned FloorW = ZSumW - 11;
+  localparam int unsigned WideW = 32;
+
+  typedef logic signed [WideW-1:0] wide_t;
+  typedef logic [MaxLevels-1:0][WideW-1:0] wide_tab_t;
+  typedef logic [3:0][PassW-1:0] pass_tab_t;
+
+  // Tables of one ordering, indexed by level
+  typedef struct packed {
+    logic [1:0][CW-1:0] c1;
+    logic [1:0][CW-1:0] c2;
+    logic [MaxLevels-1:0][ProdW-1:0] ltab1;
+    logic [MaxLevels-1:0][ProdW-1:0] ltab2;
+    logic [MaxLevels-1:0][ProdW-1:0] l21_re;
+    logic [MaxLevels-1:0][ProdW-1:0] l21_im;
+    logic [MaxLevels-1:0][DfeProdW-1:0] dfe_im;
+    logic [1:0][MaxLevels-1:0][ZTabW-1:0] ztab;
+  } order_tab_t;
+
+  // One RE between its start and its last pass
+  typedef struct packed {
+    logic two_layers;
+    vol_mod_e modulation;
+    logic [PassW-1:0] last_pass;
+    vol_llr_ctx_t ctx;
+    order_tab_t [1:0] order;
+    logic [1:0][1:0][MaxLevels-1:0][MetricW-1:0] cost;
+  } slot_t;
+
+  // Last pass index of a depth per modulation
+  function automatic pass_tab_t last_pass_table();
+    pass_tab_t table_out;
+    for (int m = 0; m < 4; m++) begin
+      table_out[m] = PassW'((MaxLevels * (2 << m) + Lanes - 1) / Lanes - 1);
+    end
+    return table_out;
+  endfunction
+
+  localparam pass_tab_t PassLast = last_pass_table();
+
+  if (MaxPasses > 2 ** PassW) begin : g_pass_check
+    $error("vol_sweep: too few lanes for the pass index");
+  end
+
+  // Add or subtract the factor times every level amplitude
+  function automatic wide_tab_t level_table(wide_t offset, wide_t factor, logic subtract,
+                                            vol_mod_e modulation);
+    wide_t multiple;
+    wide_t plus[8];
+    wide_t minus[8];
+    wide_tab_t table_out;
+    for (int k = 0; k < 8; k++) begin
+      multiple = factor * wide_t'(2 * k + 1);
+      plus[k]  = subtract ? offset - multiple : offset + multiple;
+      minus[k] = subtract ? offset + multiple : offset - multiple;
+    end
+    table_out = '0;
+    for (int j = 0; j < MaxLevels; j++) begin
+      for (int m = 0; m < 4; m++) begin
+        if (modulation == vol_mod_e'(m) && j < (2 << m)) begin
+          if (2 * j >= (2 << m)) begin
+            table_out[j] = plus[j-(1<<m)];
+          end else begin
+            table_out[j] = minus[(1<<m)-1-j];
+          end
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  // Build the slot of an RE
+  function automatic slot_t build_slot(vol_re_cost_t re);
+    slot_t slot;
+    vol_mod_e modulation;
+    wide_tab_t ltab1;
+    wide_tab_t ltab2;
+    wide_tab_t l21_re;
+    wide_tab_t l21_im;
+    wide_tab_t dfe_im;
+    wide_tab_t ztab_re;
+    wide_tab_t ztab_im;
+    wide_t dfe_re;
+    modulation        = re.sol.re.tok.job.modulation;
+    slot.two_layers   = re.sol.re.tok.job.nt == 3'd2;
+    slot.modulation   = modulation;
+    slot.last_pass    = PassLast[modulation];
+    slot.ctx.tok      = re.sol.re.tok;
+    slot.ctx.clip     = re.sol.re.clip;
+    slot.ctx.poisoned = re.sol.re.poisoned;
+    slot.ctx.erase    = re.sol.erase;
+    slot.ctx.k_out    = re.sol.gconst.k_out;
+    slot.cost         = re.cost[1:0];
+    for (int t = 0; t < 2; t++) begin
+      ltab1 = level_table('0, wide_t'($signed(re.sol.fac[t].l_diag[0])), 1'b0, modulation);
+      ltab2 = level_table('0, wide_t'($signed(re.sol.fac[t].l_diag[1])), 1'b0, modulation);
+      l21_re = level_table('0, wide_t'($signed(re.sol.fac[t].l_off[0][0])), 1'b0, modulation);
+      l21_im = level_table('0, wide_t'($signed(re.sol.fac[t].l_off[0][1])), 1'b0, modulation);
+      dfe_im = level_table('0, wide_t'($signed(re.sol.fac[t].dfe[1])), 1'b0, modulation);
+      dfe_re = wide_t'($signed(re.sol.fac[t].dfe[0]));
+      ztab_re = level_table(wide_t'($signed(re.sol.sol[t].z0[0])), dfe_re, 1'b1, modulation);
+      ztab_im = level_table(wide_t'($signed(re.sol.sol[t].z0[1])), dfe_re, 1'b1, modulation);
+      slot.order[t].c1 = re.sol.sol[t].c[0];
+      slot.order[t].c2 = re.sol.sol[t].c[1];
+      for (int j = 0; j < MaxLevels; j++) begin
+        slot.order[t].ltab1[j]   = ltab1[j][ProdW-1:0];
+        slot.order[t].ltab2[j]   = ltab2[j][ProdW-1:0];
+        slot.order[t].l21_re[j]  = l21_re[j][ProdW-1:0];
+        slot.order[t].l21_im[j]  = l21_im[j][ProdW-1:0];
+        slot.order[t].dfe_im[j]  = dfe_im[j][DfeProdW-1:0];
+        slot.order[t].ztab[0][j] = ztab_re[j][ZTabW-1:0];
+        slot.order[t].ztab[1][j] = ztab_im[j][ZTabW-1:0];
+      end
+    end
+    return slot;
+  endfunction
+
+  // Step a slot pointer
+  function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
+    return (32'(slot) == SlotCount - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Slice one part of the decision-feedback target to a level index
+  // The fraction bits of the target only carry into the slice
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LevelW-1:0] slice_level(logic [ZSumW-1:0] z, vol_mod_e modulation);
+    logic signed [FloorW-1:0] floor_value;
+    logic signed [FloorW-1:0] half;
+    logic [LevelW-1:0] level;
+    floor_value = z[ZSumW-1:11];
+    half = FloorW'(levels_per_axis(modulation) >> 1);
+    if (floor_value >= half) begin
+      level = LevelW'(levels_per_axis(modulation) - 5'd1);
+    end else if (floor_value < -half) begin
+      level = '0;
+    end else begin
+      level = LevelW'(floor_value + half);
+    end
+    return level;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  slot_t [SlotCount-1:0] slot_q;
+  slot_t slot_new;
+  logic [SlotW-1:0] write_ptr_q;
+  logic [SlotW-1:0] issue_ptr_q;
+  logic [SlotCountW-1:0] slot_count_q;
+  logic [SlotCountW-1:0] start_count_q;
+  logic issue_order_q;
+  logic [PassW-1:0] issue_pass_q;
+  logic [FlightW-1:0] flight_q;
+  logic flight_two_q;
+
+  logic re_two_layers;
+  logic accept;
+  logic issue_d1;
+  logic issue_d2;
+  logic issue;
+  logic [SlotW-1:0] sel_slot;
+  logic sel_order;
+  logic [PassW-1:0] sel_pass;
+  slot_t sel;
+  order_tab_t sel_tab;
+  logic last_of_depth;
+  logic last_order;
+  logic final_pass;
+  logic release_slot;
+  logic d1_done;
+  logic delivered;
+  logic [MaxPasses-1:0] pass_hot;
+  logic [MaxLevels-1:0] level_ok;
+  logic cost_layer;
+  vol_pass_t pass_d;
+
+  logic pass_valid_q;
+  vol_pass_t pass_q;
+  vol_llr_ctx_t ctx_q;
+  logic [Lanes-1:0] lane_valid_d;
+  logic [Lanes-1:0] lane_valid_q;
+  vol_lane_in_t [Lanes-1:0] lane_d;
+  vol_lane_in_t [Lanes-1:0] lane_q;
+
+  // Accept an RE into a free slot
+  assign re_two_layers = re_i.sol.re.tok.job.nt == 3'd2;
+  assign re_ready_o = (32'(slot_count_q) < SlotCount) && llr_credit_i
+      && (32'(flight_q) < LaneReInFlight) && (flight_q == '0 || re_two_layers == flight_two_q);
+  assign accept = re_valid_i && re_ready_o;
+
+  assign slot_new = build_slot(re_i);
+
+  for (genvar slot = 0; slot < SlotCount; slot++) begin : g_slot
+    always_ff @(posedge clk_i) begin
+      if (accept && write_ptr_q == SlotW'(slot)) begin
+        slot_q[slot] <= slot_new;
+      end
+    end
+  end
+
+  // Choose the pass of this cycle
+  // A depth-1 result starts its depth-2 pass at once, so depth-1 metrics never wait in
+  // storage, and a new depth-1 pass takes only the cycles that no result claims.
+  assign issue_d2 = res_valid_i && !res_pass_i.final_pass;
+  assign issue_d1 = !issue_d2 && start_count_q != '0;
+  assign issue = issue_d1 || issue_d2;
+  assign sel_slot = issue_d2 ? res_pass_i.slot[SlotW-1:0] : issue_ptr_q;
+  assign sel_order = issue_d2 ? res_pass_i.order[0] : issue_order_q;
+  assign sel_pass = issue_d2 ? res_pass_i.pass : issue_pass_q;
+  assign sel = slot_q[sel_slot];
+  assign sel_tab = sel.order[sel_order];
+
+  assign last_of_depth = sel_pass == sel.last_pass;
+  assign last_order = sel_order == sel.two_layers;
+  assign final_pass = issue_d2 || !sel.two_layers;
+  assign d1_done = issue_d1 && last_of_depth && last_order;
+  assign release_slot = issue && final_pass && last_of_depth && last_order;
+  assign delivered = res_valid_i && res_pass_i.final_pass && res_pass_i.last_pass
+      && res_pass_i.order[0] == flight_two_q;
+
+  // Assemble the broadcast header and tables
+  assign cost_layer = issue_d2 ? !sel_order : sel_order;
+
+  always_comb begin
+    pass_d            = '0;
+    pass_d.slot       = 4'(sel_slot);
+    pass_d.order      = OrderW'(sel_order);
+    pass_d.ref_layer  = LayerW'(sel_order);
+    pass_d.depth      = issue_d2 ? 2'd2 : 2'd1;
+    pass_d.pass       = sel_pass;
+    pass_d.final_pass = final_pass;
+    pass_d.last_pass  = final_pass && last_of_depth;
+    pass_d.c          = issue_d2 ? sel_tab.c2 : sel_tab.c1;
+    pass_d.ltab       = issue_d2 ? sel_tab.ltab2 : sel_tab.ltab1;
+    pass_d.cost       = sel.cost[cost_layer];
+  end
+
+  // Decode the pass index and the levels in use
+  always_comb begin
+    for (int p = 0; p < MaxPasses; p++) begin
+      pass_hot[p] = 32'(sel_pass) == p;
+    end
+    for (int j = 0; j < MaxLevels; j++) begin
+      level_ok[j] = 5'(j) < levels_per_axis(sel.modulation);
+    end
+  end
+
+  // Drive every lane
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic [LevelW-1:0] grid_i;
+    logic [LevelW-1:0] grid_q;
+    logic on_grid;
+    logic signed [ZTabW-1:0] z_base_re;
+    logic signed [ZTabW-1:0] z_base_im;
+    logic signed [DfeProdW-1:0] z_cross_re;
+    logic signed [DfeProdW-1:0] z_cross_im;
+    logic signed [ZSumW-1:0] z_re;
+    logic signed [ZSumW-1:0] z_im;
+    logic signed [ProdW-1:0] part_re;
+    logic signed [ProdW-1:0] part_im;
+
+    // Map the pass to grid levels
+    always_comb begin
+      grid_i  = '0;
+      grid_q  = '0;
+      on_grid = 1'b0;
+      for (int p = 0; p < MaxPasses; p++) begin
+        if (pass_hot[p] && p * Lanes + lane < GridSize) begin
+          grid_i  = LevelW'((p * Lanes + lane) >> 4);
+          grid_q  = LevelW'(p * Lanes + lane);
+          on_grid = 1'b1;
+        end
+      end
+    end
+
+    // Slice the other layer and form its partial sum
+    // Each part of l_21 s stays below 2^28 in magnitude, so the sums fit the product width.
+    assign z_base_re = sel_tab.ztab[0][grid_i];
+    assign z_base_im = sel_tab.ztab[1][grid_q];
+    assign z_cross_re = sel_tab.dfe_im[grid_q];
+    assign z_cross_im = sel_tab.dfe_im[grid_i];
+    assign z_re = ZSumW'(z_base_re) + ZSumW'(z_cross_re);
+    assign z_im = ZSumW'(z_base_im) - ZSumW'(z_cross_im);
+    assign part_re = $signed(sel_tab.l21_re[grid_i]) - $signed(sel_tab.l21_im[grid_q]);
+    assign part_im = $signed(sel_tab.l21_re[grid_q]) + $signed(sel_tab.l21_im[grid_i]);
+
+    assign lane_valid_d[lane] = issue && on_grid && level_ok[grid_i] && level_ok[grid_q];
+
+    always_comb begin
+      lane_d[lane].valid = lane_valid_d[lane];
+      if (issue_d2) begin
+        lane_d[lane].lev_i   = slice_level(z_re, sel.modulation);
+        lane_d[lane].lev_q   = slice_level(z_im, sel.modulation);
+        lane_d[lane].parent  = res_metric_i[lane];
+        lane_d[lane].part[0] = part_re;
+        lane_d[lane].part[1] = part_im;
+      end else begin
+        lane_d[lane].lev_i  = grid_i;
+        lane_d[lane].lev_q  = grid_q;
+        lane_d[lane].parent = '0;
+        lane_d[lane].part   = '0;
+      end
+    end
+
+    assign lane_o[lane].valid  = lane_valid_q[lane];
+    assign lane_o[lane].lev_i  = lane_q[lane].lev_i;
+    assign lane_o[lane].lev_q  = lane_q[lane].lev_q;
+    assign lane_o[lane].parent = lane_q[lane].parent;
+    assign lane_o[lane].part   = lane_q[lane].part;
+  end
+
+  // Register the lane drive
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_valid_q <= 1'b0;
+      lane_valid_q <= '0;
+    end else begin
+      pass_valid_q <= issue;
+      lane_valid_q <= lane_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      pass_q <= pass_d;
+      ctx_q  <= sel.ctx;
+      lane_q <= lane_d;
+    end
+  end
+
+  assign pass_valid_o = pass_valid_q;
+  assign pass_o = pass_q;
+  assign ctx_valid_o = pass_valid_q;
+  assign ctx_o = ctx_q;
+
+  // Track slots, depth-1 progress and REs in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q   <= '0;
+      issue_ptr_q   <= '0;
+      slot_count_q  <= '0;
+      start_count_q <= '0;
+      issue_order_q <= 1'b0;
+      issue_pass_q  <= '0;
+      flight_q      <= '0;
+      flight_two_q  <= 1'b0;
+    end else begin
+      if (accept) begin
+        write_ptr_q  <= next_slot(write_ptr_q);
+        flight_two_q <= re_two_layers;
+      end
+      if (issue_d1) begin
+        if (!last_of_depth) begin
+          issue_pass_q <= issue_pass_q + 1'b1;
+        end else if (!last_order) begin
+          issue_pass_q  <= '0;
+          issue_order_q <= 1'b1;
+        end else begin
+          issue_pass_q  <= '0;
+          issue_order_q <= 1'b0;
+          issue_ptr_q   <= next_slot(issue_ptr_q);
+        end
+      end
+      slot_count_q  <= slot_count_q + SlotCountW'(accept) - SlotCountW'(release_slot);
+      start_count_q <= start_count_q + SlotCountW'(accept) - SlotCountW'(d1_done);
+      flight_q      <= flight_q + FlightW'(accept) - FlightW'(delivered);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Input stream holds until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_valid_i && !re_ready_o |=> re_valid_i &&
+                   $stable(
+      re_i
+  ))
+  else $error("vol_sweep: RE changed while waiting");
+
+  // Only exact-mode REs of one or two layers
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> re_i.sol.re.tok.job.mode ==
+                   ModeExact && (re_i.sol.re.tok.job.nt == 3'd1 || re_i.sol.re.tok.job.nt == 3'd2))
+  else $error("vol_sweep: RE outside exact mode with one or two layers");
+
+  // Credit and in-flight limits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> llr_credit_i)
+  else $error("vol_sweep: RE started without credit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_q) <= LaneReInFlight)
+  else $error("vol_sweep: too many REs in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count_q) <= SlotCount &&
+                   start_count_q <= slot_count_q)
+  else $error("vol_sweep: slot accounting broken");
+
+  // Depth-1 results belong to a live slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_d2 |-> slot_count_q != '0 &&
+                   res_pass_i.depth == 2'd1 && sel.two_layers)
+  else $error("vol_sweep: depth-1 result without its slot");
+
+  // Every delivery matches an RE in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni) delivered |-> flight_q != '0)
+  else $error("vol_sweep: delivery without an RE in flight");
+`endif
 
 endmodule

@@ -1,0 +1,108 @@
+// Metric lane array
+
+module vol_trellis_lanes
+  import vol_pkg::*;
+#(
+    parameter vol_cfg_t Cfg = VolCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic pass_valid_i,
+    input vol_pass_t pass_i,
+    input vol_lane_in_t [Cfg.lanes-1:0] lane_i,
+    input vol_llr_ctx_t ctx_i,
+    output logic res_valid_o,
+    output vol_pass_t res_pass_o,
+    output vol_llr_ctx_t res_ctx_o,
+    output logic [Cfg.lanes-1:0][MetricW-1:0] res_metric_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned LaneStages = 3;
+
+  typedef struct packed {
+    logic [3:0] slot;
+    logic [OrderW-1:0] order;
+    logic [LayerW-1:0] ref_layer;
+    logic [1:0] depth;
+    logic [3:0] pass;
+    logic final_pass;
+    logic last_pass;
+  } pass_head_t;
+
+  logic [LaneLatency-1:0] valid_q;
+  pass_head_t head_q[LaneLatency];
+  vol_llr_ctx_t ctx_q[LaneLatency];
+  pass_head_t head_in;
+
+  if (LaneLatency != LaneStages) begin : g_latency_check
+    $error("vol_trellis_lanes: LaneLatency must equal the lane pipeline depth");
+  end
+
+  // Evaluate every lane
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    vol_trellis_lane u_lane (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .c_i     (pass_i.c),
+        .ltab_i  (pass_i.ltab),
+        .cost_i  (pass_i.cost),
+        .lane_i  (lane_i[lane]),
+        .metric_o(res_metric_o[lane])
+    );
+  end
+
+  // Keep the pass header beside the lanes
+  assign head_in = '{
+          slot: pass_i.slot,
+          order: pass_i.order,
+          ref_layer: pass_i.ref_layer,
+          depth: pass_i.depth,
+          pass: pass_i.pass,
+          final_pass: pass_i.final_pass,
+          last_pass: pass_i.last_pass
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LaneLatency-2:0], pass_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q[0] <= head_in;
+    ctx_q[0]  <= ctx_i;
+    for (int stage = 1; stage < LaneLatency; stage++) begin
+      head_q[stage] <= head_q[stage-1];
+      ctx_q[stage]  <= ctx_q[stage-1];
+    end
+  end
+
+  // Return the header without its tables
+  always_comb begin
+    res_pass_o            = '0;
+    res_pass_o.slot       = head_q[LaneLatency-1].slot;
+    res_pass_o.order      = head_q[LaneLatency-1].order;
+    res_pass_o.ref_layer  = head_q[LaneLatency-1].ref_layer;
+    res_pass_o.depth      = head_q[LaneLatency-1].depth;
+    res_pass_o.pass       = head_q[LaneLatency-1].pass;
+    res_pass_o.final_pass = head_q[LaneLatency-1].final_pass;
+    res_pass_o.last_pass  = head_q[LaneLatency-1].last_pass;
+  end
+
+  assign res_valid_o = valid_q[LaneLatency-1];
+  assign res_ctx_o   = ctx_q[LaneLatency-1];
+
+`ifndef SYNTHESIS
+  // Results follow passes at the fixed latency
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i |-> ##LaneLatency res_valid_o)
+  else $error("vol_trellis_lanes: pass lost in the lanes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |-> $past(
+      pass_valid_i, LaneLatency
+  ))
+  else $error("vol_trellis_lanes: result without a pass");
+`endif
+
+endmodule
