@@ -25,6 +25,8 @@ rtl/vol_llr_cost.sv
 rtl/vol_llr_out.sv
 rtl/vol_llr_pack.sv
 rtl/vol_llr.sv
+rtl/vol_trellis_lane.sv
+rtl/vol_trellis_lanes.sv
 rtl/vol_trellis.sv
 rtl/vol_sweep.sv
 rtl/vol_top.sv
