@@ -25,4 +25,343 @@ module vol_chol
     output logic [PivotW-1:0] pivot_min_o
 );
 
+  // Entries stay allocated from retirement through the 12-cycle gain pipeline
+  // until written, so six cover one estimate per 4 cycles with margin
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+
+  typedef enum logic [1:0] {
+    GrpIdle,
+    GrpConst,
+    GrpSend,
+    GrpOpen
+  } grp_state_e;
+
+  // Context fields that ride through the ring untouched
+  typedef struct packed {
+    logic [JobSeqW-1:0] jseq;
+    vol_mod_e modulation;
+    logic [IsqW-1:0] rm;
+    logic [GW-1:0] load;
+    logic [PivotFloorW-1:0] pivot_floor;
+    logic poisoned;
+  } meta_t;
+
+  // ---------------------------------------------------------------------------
+  // Group header and constants
+  // ---------------------------------------------------------------------------
+
+  grp_state_e grp_state_q;
+  // The clamp flag is counted at ingest, and the estimate count is implied by
+  // the last flag of the Gram stream
+  // verilator lint_off UNUSEDSIGNAL
+  vol_grp_hdr_t grp_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic const_start_q;
+  logic const_done;
+  logic [Mcq2W-1:0] mcq2;
+  logic [GW-1:0] load;
+  logic [IsqW-1:0] rm;
+  logic [KinW-1:0] k_in;
+  logic [KoutW-1:0] k_out;
+  logic hdr_fire;
+  logic gram_fire;
+
+  assign hdr_ready_o = (grp_state_q == GrpIdle);
+  assign hdr_fire = hdr_valid_i && hdr_ready_o;
+
+  // Step through the group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_state_q   <= GrpIdle;
+      const_start_q <= 1'b0;
+    end else begin
+      const_start_q <= hdr_fire;
+      unique case (grp_state_q)
+        GrpIdle:  if (hdr_fire) grp_state_q <= GrpConst;
+        GrpConst: if (const_done) grp_state_q <= GrpSend;
+        GrpSend:  if (const_ready_i) grp_state_q <= GrpOpen;
+        GrpOpen:  if (gram_fire && gram_i.last) grp_state_q <= GrpIdle;
+        default:  grp_state_q <= GrpIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_fire) begin
+      grp_q <= hdr_i;
+    end
+  end
+
+  vol_chol_const #(
+      .Cfg(Cfg)
+  ) u_const (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(const_start_q),
+      .m_i    (grp_q.n0_m),
+      .mod_i  (grp_q.job.modulation),
+      .scale_i(grp_q.job.llr_scale),
+      .done_o (const_done),
+      .mcq2_o (mcq2),
+      .load_o (load),
+      .rm_o   (rm),
+      .kin_o  (k_in),
+      .kout_o (k_out)
+  );
+
+  // Send the constants ahead of the first entry
+  assign const_valid_o = (grp_state_q == GrpSend);
+
+  always_comb begin
+    const_o.half = grp_q.half;
+    const_o.gconst.n0_m = grp_q.n0_m;
+    const_o.gconst.n0_e = grp_q.n0_e;
+    const_o.gconst.mcq2 = mcq2;
+    const_o.gconst.k_in = k_in;
+    const_o.gconst.k_out = k_out;
+    const_o.gconst.exp_ch = grp_q.exp_ch;
+    const_o.gconst.exp_sym = grp_q.exp_sym;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Factor ring
+  // ---------------------------------------------------------------------------
+
+  meta_t in_meta;
+  logic ring_ready;
+  logic ret_credit;
+  logic ret_valid;
+  logic ret_half;
+  logic [EstIdxW-1:0] ret_est;
+  logic ret_last;
+  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] ret_hs;
+  vol_factor_t [MaxOrders-1:0] ret_fac;
+  logic [1:0][GW-1:0] ret_d1;
+  logic [1:0][GW-1:0] ret_d2;
+  logic [2:0] ret_nt;
+  vol_mode_e ret_mode;
+  meta_t ret_meta;
+
+  assign gram_ready_o = (grp_state_q == GrpOpen) && ring_ready;
+  assign gram_fire = gram_valid_i && gram_ready_o;
+
+  always_comb begin
+    in_meta.jseq = grp_q.job.jseq;
+    in_meta.modulation = grp_q.job.modulation;
+    in_meta.rm = rm;
+    in_meta.load = load;
+    in_meta.pivot_floor = grp_q.pivot_floor;
+    in_meta.poisoned = grp_q.poisoned;
+  end
+
+  vol_chol_ring #(
+      .Cfg   (Cfg),
+      .meta_t(meta_t)
+  ) u_ring (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (gram_valid_i && (grp_state_q == GrpOpen)),
+      .in_ready_o  (ring_ready),
+      .gram_i      (gram_i),
+      .in_nt_i     (grp_q.job.nt),
+      .in_mode_i   (grp_q.job.mode),
+      .in_load_i   (load),
+      .in_meta_i   (in_meta),
+      .ret_credit_i(ret_credit),
+      .ret_valid_o (ret_valid),
+      .ret_half_o  (ret_half),
+      .ret_est_o   (ret_est),
+      .ret_last_o  (ret_last),
+      .ret_hs_o    (ret_hs),
+      .ret_fac_o   (ret_fac),
+      .ret_d1_o    (ret_d1),
+      .ret_d2_o    (ret_d2),
+      .ret_nt_o    (ret_nt),
+      .ret_mode_o  (ret_mode),
+      .ret_meta_o  (ret_meta)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Gain, slope and pivots
+  // ---------------------------------------------------------------------------
+
+  logic [OutPtrW-1:0] out_wr_q;
+  logic [OutPtrW-1:0] out_rd_q;
+  logic [OutPtrW:0] out_alloc_q;
+  logic post_valid;
+  logic [1:0][KappaW-1:0] post_kappa;
+  logic [1:0][1:0][DfeW-1:0] post_dfe;
+  logic [MaxLayers-1:0][PivotW-1:0] post_pivot;
+  logic [MaxLayers-1:0] post_erase;
+  logic [2:0] post_count;
+  logic [PivotW-1:0] post_min;
+  logic [OutPtrW-1:0] post_tag;
+  logic [1:0][1:0][LW-1:0] ret_l21;
+  logic [1:0][IsqW-1:0] ret_im2;
+  logic [1:0][IsqExpW-1:0] ret_ie2;
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      ret_l21[t] = ret_fac[t].l_off[0];
+      ret_im2[t] = ret_fac[t].inv_m[1];
+      ret_ie2[t] = ret_fac[t].inv_e[1];
+    end
+  end
+
+  vol_chol_post #(
+      .Cfg  (Cfg),
+      .tag_t(logic [OutPtrW-1:0])
+  ) u_post (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ret_valid),
+      .d1_i       (ret_d1),
+      .d2_i       (ret_d2),
+      .l21_i      (ret_l21),
+      .im2_i      (ret_im2),
+      .ie2_i      (ret_ie2),
+      .load_i     (ret_meta.load),
+      .rm_i       (ret_meta.rm),
+      .mod_i      (ret_meta.modulation),
+      .floor_i    (ret_meta.pivot_floor),
+      .nt_i       (ret_nt),
+      .mode_i     (ret_mode),
+      .tag_i      (out_wr_q),
+      .out_valid_o(post_valid),
+      .kappa_o    (post_kappa),
+      .dfe_o      (post_dfe),
+      .pivot_o    (post_pivot),
+      .erase_o    (post_erase),
+      .count_o    (post_count),
+      .pivot_min_o(post_min),
+      .tag_o      (post_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+
+  logic [OutDepth-1:0] out_done_q;
+  logic out_half_q[OutDepth];
+  logic [EstIdxW-1:0] out_est_q[OutDepth];
+  logic out_last_q[OutDepth];
+  logic out_poisoned_q[OutDepth];
+  logic [JobSeqW-1:0] out_jseq_q[OutDepth];
+  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] out_hs_q[OutDepth];
+  vol_factor_t [MaxOrders-1:0] out_fac_q[OutDepth];
+  logic [1:0][KappaW-1:0] out_kappa_q[OutDepth];
+  logic [1:0][1:0][DfeW-1:0] out_dfe_q[OutDepth];
+  logic [MaxLayers-1:0][PivotW-1:0] out_pivot_q[OutDepth];
+  logic [MaxLayers-1:0] out_erase_q[OutDepth];
+  logic [2:0] out_count_q[OutDepth];
+  logic [PivotW-1:0] out_min_q[OutDepth];
+  logic wr_fire;
+
+  // Count retirements in flight, so that the ring only retires into a free entry
+  assign ret_credit = (out_alloc_q + (OutPtrW + 1)'(ret_valid)) < (OutPtrW + 1)'(OutDepth);
+  assign wr_fire = wr_valid_o && wr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_q <= '0;
+      out_rd_q <= '0;
+      out_alloc_q <= '0;
+      out_done_q <= '0;
+    end else begin
+      if (ret_valid) begin
+        out_wr_q <= (out_wr_q == OutPtrW'(OutDepth - 1)) ? '0 : out_wr_q + 1'b1;
+      end
+      if (wr_fire) begin
+        out_rd_q <= (out_rd_q == OutPtrW'(OutDepth - 1)) ? '0 : out_rd_q + 1'b1;
+        out_done_q[out_rd_q] <= 1'b0;
+      end
+      if (post_valid) begin
+        out_done_q[post_tag] <= 1'b1;
+      end
+      out_alloc_q <= out_alloc_q + (OutPtrW + 1)'(ret_valid) - (OutPtrW + 1)'(wr_fire);
+    end
+  end
+
+  // Store the factors at retirement
+  always_ff @(posedge clk_i) begin
+    if (ret_valid) begin
+      out_half_q[out_wr_q] <= ret_half;
+      out_est_q[out_wr_q] <= ret_est;
+      out_last_q[out_wr_q] <= ret_last;
+      out_poisoned_q[out_wr_q] <= ret_meta.poisoned;
+      out_jseq_q[out_wr_q] <= ret_meta.jseq;
+      out_hs_q[out_wr_q] <= ret_hs;
+      out_fac_q[out_wr_q] <= ret_fac;
+    end
+    if (post_valid) begin
+      out_kappa_q[post_tag] <= post_kappa;
+      out_dfe_q[post_tag]   <= post_dfe;
+      out_pivot_q[post_tag] <= post_pivot;
+      out_erase_q[post_tag] <= post_erase;
+      out_count_q[post_tag] <= post_count;
+      out_min_q[post_tag]   <= post_min;
+    end
+  end
+
+  // Assemble the head entry
+  assign wr_valid_o = out_done_q[out_rd_q];
+
+  always_comb begin
+    wr_o.half = out_half_q[out_rd_q];
+    wr_o.est = out_est_q[out_rd_q];
+    wr_o.last = out_last_q[out_rd_q];
+    wr_o.entry.hs = out_hs_q[out_rd_q];
+    wr_o.entry.fac = out_fac_q[out_rd_q];
+    for (int t = 0; t < 2; t++) begin
+      wr_o.entry.fac[t].kappa = out_kappa_q[out_rd_q][t];
+      wr_o.entry.fac[t].dfe   = out_dfe_q[out_rd_q][t];
+    end
+    wr_o.entry.pivot = out_pivot_q[out_rd_q];
+    wr_o.entry.erase = out_erase_q[out_rd_q];
+    wr_o.entry.poisoned = out_poisoned_q[out_rd_q];
+  end
+
+  // Report the pivots of every written estimate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_valid_o <= 1'b0;
+    end else begin
+      floor_valid_o <= wr_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_fire) begin
+      floor_jseq_o  <= out_jseq_q[out_rd_q];
+      floor_count_o <= out_count_q[out_rd_q];
+      pivot_min_o   <= out_min_q[out_rd_q];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Hold the streams until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+      wr_o
+  ))
+  else $error("vol_chol: entry dropped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) const_valid_o && !const_ready_i |=> const_valid_o &&
+                   $stable(
+      const_o
+  ))
+  else $error("vol_chol: constants dropped");
+
+  // Never retire into an occupied entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid |-> out_alloc_q < (OutPtrW + 1)'(OutDepth))
+  else $error("vol_chol: output queue overflow");
+
+  // Results come back in the order of retirement
+  assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid |-> !out_done_q[post_tag])
+  else $error("vol_chol: result for a finished entry");
+
+  // Estimates follow the header of their group
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gram_fire |-> gram_i.half == grp_q.half)
+  else $error("vol_chol: estimate of another half");
+`endif
+
 endmodule

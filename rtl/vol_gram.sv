@@ -27,4 +27,38 @@ module vol_gram
     output vol_re_mf_t re_o
 );
 
+  // Scale the channel and form the loaded Gram matrix
+  vol_gram_prep #(
+      .Cfg(Cfg)
+  ) u_prep (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hdr_valid_i (hdr_valid_i),
+      .hdr_ready_o (hdr_ready_o),
+      .hdr_i       (hdr_i),
+      .est_valid_i (est_valid_i),
+      .est_ready_o (est_ready_o),
+      .est_i       (est_i),
+      .hdr_valid_o (hdr_valid_o),
+      .hdr_ready_i (hdr_ready_i),
+      .hdr_o       (hdr_o),
+      .gram_valid_o(gram_valid_o),
+      .gram_ready_i(gram_ready_i),
+      .gram_o      (gram_o)
+  );
+
+  // Apply the matched filter per RE
+  vol_gram_mf #(
+      .Cfg(Cfg)
+  ) u_mf (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .re_valid_i(re_valid_i),
+      .re_ready_o(re_ready_o),
+      .re_i      (re_i),
+      .re_valid_o(re_valid_o),
+      .re_ready_i(re_ready_i),
+      .re_o      (re_o)
+  );
+
 endmodule

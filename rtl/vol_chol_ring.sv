@@ -1,0 +1,747 @@
+// Pivot step ring of the factorization
+
+module vol_chol_ring
+  import vol_pkg::*;
+#(
+    // Context sizes follow the pivot loop, not the configuration
+    // verilator lint_off UNUSEDPARAM
+    parameter vol_cfg_t Cfg = VolCfgDefault,
+    // verilator lint_on UNUSEDPARAM
+    parameter type meta_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input vol_gram_t gram_i,
+    input logic [2:0] in_nt_i,
+    input vol_mode_e in_mode_i,
+    input logic [GW-1:0] in_load_i,
+    input meta_t in_meta_i,
+    input logic ret_credit_i,
+    output logic ret_valid_o,
+    output logic ret_half_o,
+    output logic [EstIdxW-1:0] ret_est_o,
+    output logic ret_last_o,
+    output logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] ret_hs_o,
+    output vol_factor_t [MaxOrders-1:0] ret_fac_o,
+    output logic [1:0][GW-1:0] ret_d1_o,
+    output logic [1:0][GW-1:0] ret_d2_o,
+    output logic [2:0] ret_nt_o,
+    output vol_mode_e ret_mode_o,
+    output meta_t ret_meta_o
+);
+
+  // The ring is one slot longer than the loop, and its length is odd so that
+  // estimates arriving every 4 or 12 cycles land on distinct slots
+  localparam int unsigned Slots = 13;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned StepW = 4;
+  localparam int unsigned SeqW = SlotW + 1;
+  localparam int unsigned MatW = GW + 1;
+  localparam int unsigned HalfW = 17;
+  localparam int unsigned FullW = MatW + IsqW + 1;
+  localparam int unsigned SchurHalfW = 12;
+  localparam int unsigned SchurPartW = LW + SchurHalfW + 1;
+  localparam int unsigned SchurW = 2 * LW + 2;
+  localparam int unsigned SubW = SchurW - LFrac + 1;
+  localparam int unsigned NumOff = 6;
+  localparam int unsigned NumCol = 3;
+  localparam int unsigned WriteStage = 11;
+
+  // Working matrix, lower triangle in depth order (l21 l31 l32 l41 l42 l43)
+  typedef struct packed {
+    logic signed [MaxLayers-1:0][MatW-1:0]   diag;
+    logic signed [NumOff-1:0][1:0][MatW-1:0] off;
+  } mat_t;
+
+  typedef struct packed {
+    logic [LayerW-1:0] t;
+    logic [LayerW-1:0] row;
+    logic reload;
+  } step_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [LayerW-1:0] t;
+    logic [LayerW-1:0] row;
+    logic signed [MatW-1:0] d;
+    logic signed [NumCol-1:0][1:0][MatW-1:0] col;
+  } isq_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Orderings and step lists
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [StepW-1:0] step_count(vol_mode_e mode, logic [2:0] nt);
+    if (mode == ModeLinear) begin
+      return StepW'(nt);
+    end
+    unique case (nt)
+      3'd2: return StepW'(4);
+      3'd3: return StepW'(8);
+      3'd4: return StepW'(12);
+      default: return StepW'(1);
+    endcase
+  endfunction
+
+  // Shared prefix rows are skipped, the orderings that own them supply them
+  function automatic step_t step_info(vol_mode_e mode, logic [2:0] nt, logic [StepW-1:0] index);
+    localparam step_t Nt3Steps[8] = '{5'h05, 5'h02, 5'h00, 5'h0D, 5'h0A, 5'h15, 5'h12, 5'h10};
+    localparam step_t Nt4Steps[12] = '{
+        5'h07,
+        5'h04,
+        5'h02,
+        5'h00,
+        5'h0F,
+        5'h0C,
+        5'h17,
+        5'h14,
+        5'h12,
+        5'h10,
+        5'h1F,
+        5'h1C
+    };
+    step_t info;
+    if (mode == ModeLinear || nt == 3'd1) begin
+      info.t = '0;
+      info.row = LayerW'(nt - 3'd1 - 3'(index));
+      info.reload = (index == '0);
+      return info;
+    end
+    unique case (nt)
+      3'd3: info = Nt3Steps[index[2:0]];
+      3'd4: info = Nt4Steps[index];
+      default: info = {1'b0, index[1], 1'b0, ~index[0], ~index[0]};
+    endcase
+    return info;
+  endfunction
+
+  // Layer searched at each depth of an ordering
+  function automatic logic [MaxLayers-1:0][LayerW-1:0] order_layers(vol_mode_e mode, logic [2:0] nt,
+                                                                    logic [LayerW-1:0] t);
+    logic [MaxLayers-1:0][LayerW-1:0] layers;
+    layers = {2'd3, 2'd2, 2'd1, 2'd0};
+    if (mode == ModeLinear || nt == 3'd1) begin
+      return layers;
+    end
+    unique case (nt)
+      3'd2: if (t == 2'd1) layers = {2'd3, 2'd2, 2'd0, 2'd1};
+      3'd3:
+      unique case (t)
+        2'd1: layers = {2'd3, 2'd1, 2'd2, 2'd0};
+        2'd2: layers = {2'd3, 2'd0, 2'd2, 2'd1};
+        default: ;
+      endcase
+      default:
+      unique case (t)
+        2'd1: layers = {2'd2, 2'd3, 2'd1, 2'd0};
+        2'd2: layers = {2'd1, 2'd0, 2'd3, 2'd2};
+        2'd3: layers = {2'd0, 2'd1, 2'd3, 2'd2};
+        default: ;
+      endcase
+    endcase
+    return layers;
+  endfunction
+
+  // Index of g_kl, k < l, in the Gram record
+  function automatic logic [2:0] upper_index(logic [LayerW-1:0] k, logic [LayerW-1:0] l);
+    unique case ({
+      k, l
+    })
+      4'b0001: return 3'd0;
+      4'b0010: return 3'd1;
+      4'b0011: return 3'd2;
+      4'b0110: return 3'd3;
+      4'b0111: return 3'd4;
+      default: return 3'd5;
+    endcase
+  endfunction
+
+  // Index of entry (row, col), row > col, in the lower triangle
+  function automatic logic [2:0] lower_index(int row, int col);
+    return 3'((row * (row - 1)) / 2 + col);
+  endfunction
+
+  // Permute the Gram matrix into depth order
+  function automatic mat_t permute(mat_t gram, logic [MaxLayers-1:0][LayerW-1:0] layers);
+    mat_t work;
+    for (int row = 0; row < MaxLayers; row++) begin
+      work.diag[row] = gram.diag[layers[row]];
+      for (int col = 0; col < row; col++) begin
+        logic [LayerW-1:0] row_layer;
+        logic [LayerW-1:0] col_layer;
+        row_layer = layers[row];
+        col_layer = layers[col];
+        if (row_layer < col_layer) begin
+          work.off[lower_index(row, col)] = gram.off[upper_index(row_layer, col_layer)];
+        end else begin
+          work.off[lower_index(row, col)][0] = gram.off[upper_index(col_layer, row_layer)][0];
+          work.off[lower_index(row, col)][1] = -gram.off[upper_index(col_layer, row_layer)][1];
+        end
+      end
+    end
+    return work;
+  endfunction
+
+  function automatic mat_t widen(logic [MaxLayers-1:0][GW-1:0] diag,
+                                 logic [NumOff-1:0][1:0][GW-1:0] off);
+    mat_t wide;
+    for (int k = 0; k < MaxLayers; k++) begin
+      wide.diag[k] = MatW'($signed(diag[k]));
+    end
+    for (int index = 0; index < NumOff; index++) begin
+      for (int part = 0; part < 2; part++) begin
+        wide.off[index][part] = MatW'($signed(off[index][part]));
+      end
+    end
+    return wide;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Context slots
+  // ---------------------------------------------------------------------------
+
+  logic [Slots-1:0] busy_q;
+  logic [StepW-1:0] step_q[Slots];
+  logic [StepW-1:0] nsteps_q[Slots];
+  logic [SeqW-1:0] seq_q[Slots];
+  logic [2:0] nt_q[Slots];
+  vol_mode_e mode_q[Slots];
+  logic [GW-1:0] load_q[Slots];
+  logic half_q[Slots];
+  logic [EstIdxW-1:0] est_q[Slots];
+  logic last_q[Slots];
+  meta_t meta_q[Slots];
+  mat_t gram_q[Slots];
+  logic signed [MatW-1:0] work_diag_q[Slots][MaxLayers];
+  logic signed [MatW-1:0] work_off_q[Slots][NumOff][2];
+  mat_t work_cur;
+  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_q[Slots];
+  vol_factor_t [MaxOrders-1:0] fac_q[Slots];
+  logic [1:0][1:0][GW-1:0] dsave_q[Slots];
+
+  logic [SlotW-1:0] ptr_q;
+  logic [SeqW-1:0] enter_seq_q;
+  logic [SeqW-1:0] retire_seq_q;
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+
+  logic cur_busy;
+  logic cur_done;
+  logic retire;
+  logic load_new;
+  logic issue;
+  vol_mode_e step_mode;
+  logic [2:0] step_nt;
+  logic [StepW-1:0] step_index;
+  step_t info;
+  mat_t gram_src;
+  mat_t work_src;
+  logic [GW-1:0] step_load;
+
+  assign cur_busy = busy_q[ptr_q];
+  assign cur_done = cur_busy && (step_q[ptr_q] == nsteps_q[ptr_q]);
+  assign retire = cur_done && (seq_q[ptr_q] == retire_seq_q) && ret_credit_i;
+  assign in_ready_o = !cur_busy || retire;
+  assign load_new = in_valid_i && in_ready_o;
+  assign issue = load_new || (cur_busy && !cur_done);
+
+  always_comb begin
+    step_mode = load_new ? in_mode_i : mode_q[ptr_q];
+    step_nt = load_new ? in_nt_i : nt_q[ptr_q];
+    step_index = load_new ? '0 : step_q[ptr_q];
+    step_load = load_new ? in_load_i : load_q[ptr_q];
+    info = step_info(step_mode, step_nt, step_index);
+    gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_q[ptr_q];
+    for (int k = 0; k < MaxLayers; k++) begin
+      work_cur.diag[k] = work_diag_q[ptr_q][k];
+    end
+    for (int index = 0; index < NumOff; index++) begin
+      for (int part = 0; part < 2; part++) begin
+        work_cur.off[index][part] = work_off_q[ptr_q][index][part];
+      end
+    end
+    work_src = info.reload ? permute(gram_src, order_layers(step_mode, step_nt, info.t)) : work_cur;
+  end
+
+  // Turn the ring
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptr_q <= '0;
+      busy_q <= '0;
+      enter_seq_q <= '0;
+      retire_seq_q <= '0;
+    end else begin
+      ptr_q <= (ptr_q == SlotW'(Slots - 1)) ? '0 : ptr_q + 1'b1;
+      if (load_new) begin
+        busy_q[ptr_q] <= 1'b1;
+        enter_seq_q   <= enter_seq_q + 1'b1;
+      end else if (retire) begin
+        busy_q[ptr_q] <= 1'b0;
+      end
+      if (retire) begin
+        retire_seq_q <= retire_seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Load a new context
+  always_ff @(posedge clk_i) begin
+    if (load_new) begin
+      nsteps_q[ptr_q] <= step_count(in_mode_i, in_nt_i);
+      seq_q[ptr_q] <= enter_seq_q;
+      nt_q[ptr_q] <= in_nt_i;
+      mode_q[ptr_q] <= in_mode_i;
+      load_q[ptr_q] <= in_load_i;
+      half_q[ptr_q] <= gram_i.half;
+      est_q[ptr_q] <= gram_i.est;
+      last_q[ptr_q] <= gram_i.last;
+      meta_q[ptr_q] <= in_meta_i;
+      gram_q[ptr_q] <= gram_src;
+      hs_q[ptr_q] <= gram_i.hs;
+    end
+    if (issue) begin
+      step_q[ptr_q] <= step_index + 1'b1;
+    end
+  end
+
+  // Stage 1: pivot and column of the step
+  logic s1_valid_q;
+  logic [SlotW-1:0] s1_slot_q;
+  logic [LayerW-1:0] s1_t_q;
+  logic [LayerW-1:0] s1_row_q;
+  logic signed [MatW-1:0] s1_pivot_q;
+  logic signed [NumCol-1:0][1:0][MatW-1:0] s1_col_q;
+  logic [GW-1:0] s1_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_slot_q  <= ptr_q;
+      s1_t_q     <= info.t;
+      s1_row_q   <= info.row;
+      s1_load_q  <= step_load;
+      s1_pivot_q <= work_src.diag[info.row];
+      for (int col = 0; col < NumCol; col++) begin
+        s1_col_q[col] <= '0;
+        for (int row = 1; row < MaxLayers; row++) begin
+          if (col < row && info.row == LayerW'(row)) begin
+            s1_col_q[col] <= work_src.off[lower_index(row, col)];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inverse pivot
+  // ---------------------------------------------------------------------------
+
+  logic signed [MatW-1:0] s1_d;
+  isq_tag_t s1_tag;
+  logic isq_valid;
+  logic [IsqW-1:0] isq_y;
+  logic signed [IsqExpW-1:0] isq_k;
+  isq_tag_t isq_tag;
+
+  // Floor the pivot at the loading
+  always_comb begin
+    s1_d = (s1_pivot_q > $signed({1'b0, s1_load_q})) ? s1_pivot_q : $signed({1'b0, s1_load_q});
+    s1_tag.slot = s1_slot_q;
+    s1_tag.t = s1_t_q;
+    s1_tag.row = s1_row_q;
+    s1_tag.d = s1_d;
+    s1_tag.col = s1_col_q;
+  end
+
+  vol_isq #(
+      .Cfg  (Cfg),
+      .tag_t(isq_tag_t)
+  ) u_isq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s1_valid_q),
+      .x_i    (GW'(s1_d)),
+      .frac_i (4'd10),
+      .tag_i  (s1_tag),
+      .valid_o(isq_valid),
+      .y_o    (isq_y),
+      .k_o    (isq_k),
+      .tag_o  (isq_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row of the factor
+  // ---------------------------------------------------------------------------
+
+  // Stage 6: split products, pivot first then the column
+  localparam int unsigned NumVal = 1 + 2 * NumCol;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [LayerW-1:0] t;
+    logic [LayerW-1:0] row;
+    logic signed [MatW-1:0] d;
+  } row_tag_t;
+
+  logic s7_valid_q;
+  row_tag_t s7_tag_q;
+  logic [IsqW-1:0] s7_im_q;
+  logic signed [IsqExpW-1:0] s7_ie_q;
+  logic [NumVal-1:0][2*HalfW-1:0] s7_lo_q;
+  logic signed [NumVal-1:0][MatW:0] s7_hi_q;
+  logic signed [NumVal-1:0][MatW-1:0] s6_val;
+
+  always_comb begin
+    s6_val[0] = isq_tag.d;
+    for (int col = 0; col < NumCol; col++) begin
+      s6_val[1+2*col] = isq_tag.col[col][0];
+      s6_val[2+2*col] = isq_tag.col[col][1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s7_valid_q <= 1'b0;
+    end else begin
+      s7_valid_q <= isq_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (isq_valid) begin
+      s7_tag_q.slot <= isq_tag.slot;
+      s7_tag_q.t <= isq_tag.t;
+      s7_tag_q.row <= isq_tag.row;
+      s7_tag_q.d <= isq_tag.d;
+      s7_im_q <= isq_y;
+      s7_ie_q <= isq_k;
+      for (int index = 0; index < NumVal; index++) begin
+        s7_lo_q[index] <= s6_val[index][HalfW-1:0] * isq_y;
+        s7_hi_q[index] <= $signed(s6_val[index][MatW-1:HalfW]) * $signed({1'b0, isq_y});
+      end
+    end
+  end
+
+  // Stage 7: join the halves
+  logic s8_valid_q;
+  row_tag_t s8_tag_q;
+  logic [IsqW-1:0] s8_im_q;
+  logic signed [IsqExpW-1:0] s8_ie_q;
+  logic signed [NumVal-1:0][FullW-1:0] s8_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s8_valid_q <= 1'b0;
+    end else begin
+      s8_valid_q <= s7_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s7_valid_q) begin
+      s8_tag_q <= s7_tag_q;
+      s8_im_q  <= s7_im_q;
+      s8_ie_q  <= s7_ie_q;
+      for (int index = 0; index < NumVal; index++) begin
+        s8_full_q[index] <= (FullW'($signed(s7_hi_q[index])) <<< HalfW) +
+            FullW'({1'b0, s7_lo_q[index]});
+      end
+    end
+  end
+
+  // Stage 8: round by 2^(16 + ie) and saturate
+  function automatic logic signed [LW-1:0] factor_round(logic signed [FullW-1:0] value,
+                                                        logic signed [IsqExpW-1:0] exponent);
+    logic signed [FullW-1:0] rounded;
+    logic [5:0] shift;
+    shift   = 6'(7'sd16 + 7'(exponent));
+    rounded = (value + (FullW'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > FullW'((1 << (LW - 1)) - 1)) begin
+      return LW'((1 << (LW - 1)) - 1);
+    end else if (rounded < -FullW'(1 << (LW - 1))) begin
+      return LW'(-(1 << (LW - 1)));
+    end
+    return LW'(rounded);
+  endfunction
+
+  logic signed [NumVal-1:0][LW-1:0] s8_l;
+  logic s9_valid_q;
+  logic [SlotW-1:0] s9_slot_q;
+  logic [LayerW-1:0] s9_row_q;
+  logic signed [NumCol-1:0][1:0][LW-1:0] s9_l_q;
+
+  always_comb begin
+    for (int index = 0; index < NumVal; index++) begin
+      s8_l[index] = factor_round(s8_full_q[index], s8_ie_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s9_valid_q <= 1'b0;
+    end else begin
+      s9_valid_q <= s8_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s8_valid_q) begin
+      s9_slot_q <= s8_tag_q.slot;
+      s9_row_q  <= s8_tag_q.row;
+      for (int col = 0; col < NumCol; col++) begin
+        s9_l_q[col][0] <= s8_l[1+2*col];
+        s9_l_q[col][1] <= s8_l[2+2*col];
+      end
+    end
+  end
+
+  // Store the row of the factor
+  always_ff @(posedge clk_i) begin
+    if (load_new) begin
+      fac_q[ptr_q] <= '0;
+    end
+    if (s8_valid_q) begin
+      fac_q[s8_tag_q.slot][s8_tag_q.t].l_diag[s8_tag_q.row] <= s8_l[0];
+      fac_q[s8_tag_q.slot][s8_tag_q.t].inv_m[s8_tag_q.row]  <= s8_im_q;
+      fac_q[s8_tag_q.slot][s8_tag_q.t].inv_e[s8_tag_q.row]  <= s8_ie_q;
+      for (int row = 1; row < MaxLayers; row++) begin
+        for (int col = 0; col < row; col++) begin
+          if (s8_tag_q.row == LayerW'(row)) begin
+            fac_q[s8_tag_q.slot][s8_tag_q.t].l_off[lower_index(row, col)][0] <= s8_l[1+2*col];
+            fac_q[s8_tag_q.slot][s8_tag_q.t].l_off[lower_index(row, col)][1] <= s8_l[2+2*col];
+          end
+        end
+      end
+      if (s8_tag_q.t < 2'd2 && s8_tag_q.row < 2'd2) begin
+        dsave_q[s8_tag_q.slot][s8_tag_q.t[0]][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Schur update of the rows above
+  // ---------------------------------------------------------------------------
+
+  // Update order: (0,0) (1,1) (2,2) (1,0) (2,0) (2,1)
+  localparam int unsigned NumUpd = 6;
+  localparam logic [1:0] UpdA[NumUpd] = '{2'd0, 2'd1, 2'd2, 2'd1, 2'd2, 2'd2};
+  localparam logic [1:0] UpdB[NumUpd] = '{2'd0, 2'd1, 2'd2, 2'd0, 2'd0, 2'd1};
+
+  // Stage 9: split products of conj(l_a) l_b, [update][term][hi/lo]
+  logic s10_valid_q;
+  logic [SlotW-1:0] s10_slot_q;
+  logic [LayerW-1:0] s10_row_q;
+  logic signed [NumUpd-1:0][3:0][1:0][SchurPartW-1:0] s10_part_q;
+
+  function automatic logic signed [SchurPartW-1:0] part_lo(logic signed [LW-1:0] a,
+                                                           logic [SchurHalfW-1:0] low);
+    return SchurPartW'(a * $signed({1'b0, low}));
+  endfunction
+
+  function automatic logic signed [SchurPartW-1:0] part_hi(logic signed [LW-1:0] a,
+                                                           logic signed [LW-SchurHalfW-1:0] high);
+    return SchurPartW'(a * high);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s10_valid_q <= 1'b0;
+    end else begin
+      s10_valid_q <= s9_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s9_valid_q) begin
+      s10_slot_q <= s9_slot_q;
+      s10_row_q  <= s9_row_q;
+      for (int upd = 0; upd < NumUpd; upd++) begin
+        logic signed [LW-1:0] a_re;
+        logic signed [LW-1:0] a_im;
+        logic signed [LW-1:0] b_re;
+        logic signed [LW-1:0] b_im;
+        a_re = s9_l_q[UpdA[upd]][0];
+        a_im = s9_l_q[UpdA[upd]][1];
+        b_re = s9_l_q[UpdB[upd]][0];
+        b_im = s9_l_q[UpdB[upd]][1];
+        s10_part_q[upd][0][0] <= part_lo(a_re, b_re[SchurHalfW-1:0]);
+        s10_part_q[upd][0][1] <= part_hi(a_re, b_re[LW-1:SchurHalfW]);
+        s10_part_q[upd][1][0] <= part_lo(a_im, b_im[SchurHalfW-1:0]);
+        s10_part_q[upd][1][1] <= part_hi(a_im, b_im[LW-1:SchurHalfW]);
+        s10_part_q[upd][2][0] <= part_lo(a_re, b_im[SchurHalfW-1:0]);
+        s10_part_q[upd][2][1] <= part_hi(a_re, b_im[LW-1:SchurHalfW]);
+        s10_part_q[upd][3][0] <= part_lo(a_im, b_re[SchurHalfW-1:0]);
+        s10_part_q[upd][3][1] <= part_hi(a_im, b_re[LW-1:SchurHalfW]);
+      end
+    end
+  end
+
+  // Stage 10: join, sum and round by 2^10
+  logic s11_valid_q;
+  logic [SlotW-1:0] s11_slot_q;
+  logic [LayerW-1:0] s11_row_q;
+  logic signed [NumUpd-1:0][1:0][SchurW-LFrac-1:0] s11_upd_q;
+
+  function automatic logic signed [SchurW-1:0] join_part(logic signed [SchurPartW-1:0] lo,
+                                                         logic signed [SchurPartW-1:0] hi);
+    return (SchurW'(hi) <<< SchurHalfW) + SchurW'(lo);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s11_valid_q <= 1'b0;
+    end else begin
+      s11_valid_q <= s10_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s10_valid_q) begin
+      s11_slot_q <= s10_slot_q;
+      s11_row_q  <= s10_row_q;
+      for (int upd = 0; upd < NumUpd; upd++) begin
+        logic signed [SchurW-1:0] sum_re;
+        logic signed [SchurW-1:0] sum_im;
+        sum_re = join_part(s10_part_q[upd][0][0], s10_part_q[upd][0][1]) +
+            join_part(s10_part_q[upd][1][0], s10_part_q[upd][1][1]) + SchurW'(1 << (LFrac - 1));
+        sum_im = join_part(s10_part_q[upd][2][0], s10_part_q[upd][2][1]) -
+            join_part(s10_part_q[upd][3][0], s10_part_q[upd][3][1]) + SchurW'(1 << (LFrac - 1));
+        s11_upd_q[upd][0] <= (SchurW - LFrac)'(sum_re >>> LFrac);
+        s11_upd_q[upd][1] <= (SchurW - LFrac)'(sum_im >>> LFrac);
+      end
+    end
+  end
+
+  // Stage 11: subtract, saturate and write back
+  function automatic logic signed [MatW-1:0] schur_sub(logic signed [MatW-1:0] value,
+                                                       logic signed [SchurW-LFrac-1:0] update);
+    logic signed [SubW-1:0] diff;
+    logic signed [SubW-1:0] limit;
+    diff  = SubW'(value) - SubW'(update);
+    limit = (SubW'(1) <<< (GW - 1)) - 1;
+    if (diff > limit) begin
+      return MatW'(limit);
+    end else if (diff < -limit - 1) begin
+      return MatW'(-limit - 1);
+    end
+    return MatW'(diff);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (s11_valid_q) begin
+      for (int upd = 0; upd < NumUpd; upd++) begin
+        if (UpdA[upd] < s11_row_q) begin
+          if (UpdA[upd] == UpdB[upd]) begin
+            work_diag_q[s11_slot_q][UpdA[upd]] <=
+                schur_sub(work_diag_q[s11_slot_q][UpdA[upd]], s11_upd_q[upd][0]);
+          end else begin
+            for (int part = 0; part < 2; part++) begin
+              work_off_q[s11_slot_q][lower_index(
+                  int'(UpdA[upd]), int'(UpdB[upd])
+              )][part] <= schur_sub(
+                  work_off_q[s11_slot_q][lower_index(
+                      int'(UpdA[upd]), int'(UpdB[upd])
+                  )][part],
+                  s11_upd_q[upd][part]
+              );
+            end
+          end
+        end
+      end
+    end
+    if (issue && info.reload) begin
+      for (int k = 0; k < MaxLayers; k++) begin
+        work_diag_q[ptr_q][k] <= work_src.diag[k];
+      end
+      for (int index = 0; index < NumOff; index++) begin
+        for (int part = 0; part < 2; part++) begin
+          work_off_q[ptr_q][index][part] <= work_src.off[index][part];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------------
+
+  // Copy the shared prefix rows from the ordering that computed them
+  function automatic vol_factor_t [MaxOrders-1:0] share_rows(vol_factor_t [MaxOrders-1:0] fac,
+                                                             vol_mode_e mode, logic [2:0] nt);
+    vol_factor_t [MaxOrders-1:0] shared;
+    shared = fac;
+    if (mode != ModeLinear && nt == 3'd3) begin
+      shared[1].l_diag[0] = fac[0].l_diag[0];
+      shared[1].inv_m[0]  = fac[0].inv_m[0];
+      shared[1].inv_e[0]  = fac[0].inv_e[0];
+    end
+    if (mode != ModeLinear && nt == 3'd4) begin
+      for (int dst = 1; dst < MaxOrders; dst += 2) begin
+        for (int row = 0; row < 2; row++) begin
+          shared[dst].l_diag[row] = fac[dst-1].l_diag[row];
+          shared[dst].inv_m[row]  = fac[dst-1].inv_m[row];
+          shared[dst].inv_e[row]  = fac[dst-1].inv_e[row];
+        end
+        shared[dst].l_off[0] = fac[dst-1].l_off[0];
+      end
+    end
+    return shared;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_o <= 1'b0;
+    end else begin
+      ret_valid_o <= retire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire) begin
+      ret_half_o <= half_q[ptr_q];
+      ret_est_o  <= est_q[ptr_q];
+      ret_last_o <= last_q[ptr_q];
+      ret_hs_o   <= hs_q[ptr_q];
+      ret_fac_o  <= share_rows(fac_q[ptr_q], mode_q[ptr_q], nt_q[ptr_q]);
+      ret_d1_o   <= {dsave_q[ptr_q][1][0], dsave_q[ptr_q][0][0]};
+      ret_d2_o   <= {dsave_q[ptr_q][1][1], dsave_q[ptr_q][0][1]};
+      ret_nt_o   <= nt_q[ptr_q];
+      ret_mode_o <= mode_q[ptr_q];
+      ret_meta_o <= meta_q[ptr_q];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The loop closes before the slot comes round again
+  initial assert (WriteStage < Slots);
+
+  // Retire in entry order and never past the contexts in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> busy_q[ptr_q])
+  else $error("vol_chol_ring: retire of an idle slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (enter_seq_q - retire_seq_q) <= SeqW'(Slots))
+  else $error("vol_chol_ring: context count out of range");
+
+  // Row writes and write-backs never land on the slot being issued
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q && issue |-> s11_slot_q != ptr_q)
+  else $error("vol_chol_ring: write-back collides with issue");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && load_new |-> s8_tag_q.slot != ptr_q)
+  else $error("vol_chol_ring: row write collides with a new context");
+
+  // Hold the input until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |=> in_valid_i)
+  else $error("vol_chol_ring: input withdrawn");
+`endif
+
+endmodule

@@ -1,0 +1,239 @@
+// Matched filter per RE
+
+module vol_gram_mf
+  import vol_pkg::*;
+#(
+    // The multiplier count is set by the RE slot, not by the configuration
+    // verilator lint_off UNUSEDPARAM
+    parameter vol_cfg_t Cfg = VolCfgDefault
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic re_valid_i,
+    output logic re_ready_o,
+    input vol_re_est_t re_i,
+    output logic re_valid_o,
+    input logic re_ready_i,
+    output vol_re_mf_t re_o
+);
+
+  localparam int unsigned Slots = 2;
+  localparam int unsigned MfProdW = HsW + SampleW;
+  localparam int unsigned SumW = MfProdW + 3;
+  localparam int unsigned ShiftedW = SumW + 7;
+
+  typedef logic [MaxLayers-1:0][1:0][BW-1:0] b_arr_t;
+
+  function automatic logic [BW-1:0] mf_round(logic signed [SumW-1:0] value,
+                                             logic signed [N0ExpW-1:0] exponent);
+    logic signed [N0ExpW:0] shift;
+    logic signed [ShiftedW-1:0] wide;
+    logic signed [ShiftedW-1:0] limit;
+    shift = $signed({exponent[N0ExpW-1], exponent}) - 3;
+    wide  = ShiftedW'(value);
+    if (shift > 0) begin
+      wide = (wide + (ShiftedW'(1) <<< (shift - 1))) >>> shift;
+    end else begin
+      wide = wide <<< (-shift);
+    end
+    limit = ShiftedW'((64'd1 << (BW - 1)) - 1);
+    if (wide > limit) begin
+      return {1'b0, {(BW - 1) {1'b1}}};
+    end else if (wide < -limit - 1) begin
+      return {1'b1, {(BW - 1) {1'b0}}};
+    end
+    return BW'(wide);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RE slots
+  // ---------------------------------------------------------------------------
+
+  vol_re_est_t [Slots-1:0] slot_q;
+  b_arr_t [Slots-1:0] b_q;
+  logic [Slots-1:0] full_q;
+  logic [Slots-1:0] issued_q;
+  logic [Slots-1:0] done_q;
+  logic wr_q;
+  logic rd_q;
+  logic cp_q;
+  logic re_fire;
+  logic out_fire;
+
+  assign re_ready_o = !full_q[wr_q];
+  assign re_fire = re_valid_i && re_ready_o;
+  assign re_valid_o = done_q[rd_q];
+  assign out_fire = re_valid_o && re_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (re_fire) begin
+      slot_q[wr_q] <= re_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layer engine, one layer per cycle
+  // ---------------------------------------------------------------------------
+
+  logic eng_busy_q;
+  logic [LayerW-1:0] eng_layer_q;
+  logic start;
+  logic issue;
+  logic [LayerW-1:0] layer;
+  vol_re_est_t cur;
+
+  assign start = !eng_busy_q && full_q[cp_q] && !issued_q[cp_q];
+  assign issue = eng_busy_q || start;
+  assign layer = eng_busy_q ? eng_layer_q : '0;
+  assign cur   = slot_q[cp_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_busy_q <= 1'b0;
+      eng_layer_q <= '0;
+      cp_q <= 1'b0;
+    end else if (issue) begin
+      eng_busy_q  <= (layer != LayerW'(MaxLayers - 1));
+      eng_layer_q <= layer + 1'b1;
+      if (layer == LayerW'(MaxLayers - 1)) begin
+        cp_q <= ~cp_q;
+      end
+    end
+  end
+
+  // Multiply conj(Hs) by y
+  logic mul_valid_q;
+  logic mul_slot_q;
+  logic [LayerW-1:0] mul_layer_q;
+  logic signed [N0ExpW-1:0] mul_exp_q;
+  logic signed [MaxAnt-1:0][3:0][MfProdW-1:0] mul_prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      mul_slot_q  <= cp_q;
+      mul_layer_q <= layer;
+      mul_exp_q   <= cur.gconst.n0_e;
+      for (int r = 0; r < MaxAnt; r++) begin
+        logic signed [HsW-1:0] hs_i;
+        logic signed [HsW-1:0] hs_q;
+        logic signed [SampleW-1:0] y_i;
+        logic signed [SampleW-1:0] y_q;
+        logic active;
+        active = (r < int'(cur.re.tok.job.nr)) && (int'(layer) < int'(cur.re.tok.job.nt));
+        hs_i = active ? $signed(cur.entry.hs[r][layer][0]) : '0;
+        hs_q = active ? $signed(cur.entry.hs[r][layer][1]) : '0;
+        y_i = $signed(cur.re.y[r][0]);
+        y_q = $signed(cur.re.y[r][1]);
+        mul_prod_q[r][0] <= hs_i * y_i;
+        mul_prod_q[r][1] <= hs_q * y_q;
+        mul_prod_q[r][2] <= hs_i * y_q;
+        mul_prod_q[r][3] <= hs_q * y_i;
+      end
+    end
+  end
+
+  // Sum over the antennas
+  logic sum_valid_q;
+  logic sum_slot_q;
+  logic [LayerW-1:0] sum_layer_q;
+  logic signed [N0ExpW-1:0] sum_exp_q;
+  logic signed [SumW-1:0] sum_re_q;
+  logic signed [SumW-1:0] sum_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= mul_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid_q) begin
+      logic signed [SumW-1:0] acc_re;
+      logic signed [SumW-1:0] acc_im;
+      acc_re = '0;
+      acc_im = '0;
+      for (int r = 0; r < MaxAnt; r++) begin
+        acc_re = acc_re + SumW'($signed(mul_prod_q[r][0])) + SumW'($signed(mul_prod_q[r][1]));
+        acc_im = acc_im + SumW'($signed(mul_prod_q[r][2])) - SumW'($signed(mul_prod_q[r][3]));
+      end
+      sum_slot_q  <= mul_slot_q;
+      sum_layer_q <= mul_layer_q;
+      sum_exp_q   <= mul_exp_q;
+      sum_re_q    <= acc_re;
+      sum_im_q    <= acc_im;
+    end
+  end
+
+  // Scale by 4^-e and store
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      b_q[sum_slot_q][sum_layer_q][0] <= mf_round(sum_re_q, sum_exp_q);
+      b_q[sum_slot_q][sum_layer_q][1] <= mf_round(sum_im_q, sum_exp_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot flags
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= '0;
+      issued_q <= '0;
+      done_q <= '0;
+      wr_q <= 1'b0;
+      rd_q <= 1'b0;
+    end else begin
+      if (re_fire) begin
+        full_q[wr_q] <= 1'b1;
+        issued_q[wr_q] <= 1'b0;
+        wr_q <= ~wr_q;
+      end
+      if (start) begin
+        issued_q[cp_q] <= 1'b1;
+      end
+      if (sum_valid_q && sum_layer_q == LayerW'(MaxLayers - 1)) begin
+        done_q[sum_slot_q] <= 1'b1;
+      end
+      if (out_fire) begin
+        full_q[rd_q] <= 1'b0;
+        done_q[rd_q] <= 1'b0;
+        rd_q <= ~rd_q;
+      end
+    end
+  end
+
+  // Attach the filter output
+  always_comb begin
+    re_o.re = slot_q[rd_q].re;
+    re_o.gconst = slot_q[rd_q].gconst;
+    re_o.entry = slot_q[rd_q].entry;
+    re_o.b = b_q[rd_q];
+  end
+
+`ifndef SYNTHESIS
+  // Hold the output until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_valid_o && !re_ready_i |=> re_valid_o && $stable(
+      re_o
+  ))
+  else $error("vol_gram_mf: output dropped");
+
+  // Fill only an empty slot and finish only a full one
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_fire |-> !full_q[wr_q])
+  else $error("vol_gram_mf: slot overwritten");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid_q |-> full_q[sum_slot_q])
+  else $error("vol_gram_mf: result for an empty slot");
+`endif
+
+endmodule

@@ -1,0 +1,558 @@
+// Scaled channel and loaded Gram matrix
+
+module vol_gram_prep
+  import vol_pkg::*;
+#(
+    // The multiplier count is set by the estimate rate, not by the configuration
+    // verilator lint_off UNUSEDPARAM
+    parameter vol_cfg_t Cfg = VolCfgDefault
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic hdr_valid_i,
+    output logic hdr_ready_o,
+    input vol_grp_hdr_t hdr_i,
+    input logic est_valid_i,
+    output logic est_ready_o,
+    // Routing fields of the raw estimate are checked by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    input vol_est_raw_t est_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic hdr_valid_o,
+    input logic hdr_ready_i,
+    output vol_grp_hdr_t hdr_o,
+    output logic gram_valid_o,
+    input logic gram_ready_i,
+    output vol_gram_t gram_o
+);
+
+  localparam int unsigned CqW = 16;
+  localparam int unsigned ScaleProdW = SampleW + CqW + 1;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned PairProdW = 2 * HsW;
+  localparam int unsigned PairSumW = PairProdW + 3;
+  localparam int unsigned SlotCntW = 4;
+  localparam int unsigned PairIdxW = 4;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned SlotShort = 4;
+  localparam int unsigned SlotLong = 12;
+  localparam int unsigned NumPairs = 10;
+
+  // Pair order keeps the later column non-decreasing, so a pair only needs
+  // columns that are already scaled
+  localparam logic [1:0] PairK[NumPairs] = '{
+      2'd0,
+      2'd0,
+      2'd1,
+      2'd0,
+      2'd1,
+      2'd2,
+      2'd0,
+      2'd1,
+      2'd2,
+      2'd3
+  };
+  localparam logic [1:0] PairL[NumPairs] = '{
+      2'd0,
+      2'd1,
+      2'd1,
+      2'd2,
+      2'd2,
+      2'd2,
+      2'd3,
+      2'd3,
+      2'd3,
+      2'd3
+  };
+  localparam logic [2:0] PairOff[NumPairs] = '{
+      3'd0,
+      3'd0,
+      3'd0,
+      3'd1,
+      3'd3,
+      3'd0,
+      3'd2,
+      3'd4,
+      3'd5,
+      3'd0
+  };
+
+  typedef enum logic [1:0] {
+    GrpIdle,
+    GrpMcq,
+    GrpLoad,
+    GrpOpen
+  } grp_state_e;
+
+  typedef logic signed [HsW-1:0] hs_part_t;
+  typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_arr_t;
+
+  function automatic logic signed [HsW-1:0] scale_round(logic signed [ScaleProdW-1:0] value,
+                                                        logic [ShiftW-1:0] shift);
+    logic signed [ScaleProdW:0] rounded;
+    logic signed [ScaleProdW:0] limit;
+    rounded = ($signed({value[ScaleProdW-1], value}) + ((ScaleProdW + 1)'(1) << (shift - 1))) >>>
+        shift;
+    limit = (ScaleProdW + 1)'((1 << (HsW - 1)) - 1);
+    if (rounded > limit) begin
+      return hs_part_t'((1 << (HsW - 1)) - 1);
+    end else if (rounded < -limit - 1) begin
+      return hs_part_t'(-(1 << (HsW - 1)));
+    end
+    return hs_part_t'(rounded);
+  endfunction
+
+  function automatic logic signed [GW-1:0] gram_round(logic signed [PairSumW-1:0] value,
+                                                      logic [GW-1:0] load);
+    logic signed [PairSumW:0] rounded;
+    logic signed [PairSumW:0] limit;
+    rounded = (($signed({value[PairSumW-1], value}) + 8) >>> 4) +
+        $signed({{(PairSumW - GW + 1) {1'b0}}, load});
+    limit = (PairSumW + 1)'((64'd1 << (GW - 1)) - 1);
+    if (rounded > limit) begin
+      return {1'b0, {(GW - 1) {1'b1}}};
+    end else if (rounded < -limit - 1) begin
+      return {1'b1, {(GW - 1) {1'b0}}};
+    end
+    return GW'(rounded);
+  endfunction
+
+  function automatic logic [PairIdxW-1:0] pair_count(logic [2:0] nt);
+    return PairIdxW'((int'(nt) * (int'(nt) + 1)) >> 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Group header
+  // ---------------------------------------------------------------------------
+
+  grp_state_e grp_state_q;
+  logic [N0MantW-1:0] grp_m_q;
+  logic signed [N0ExpW-1:0] grp_e_q;
+  vol_mod_e grp_mod_q;
+  logic [2:0] grp_nt_q;
+  logic [2:0] grp_nr_q;
+  logic [Mcq2W-1:0] grp_mcq2_q;
+  logic [GW-1:0] grp_load_q;
+  logic hdr_out_valid_q;
+  vol_grp_hdr_t hdr_out_q;
+  logic hdr_fire;
+  logic est_fire;
+
+  assign hdr_ready_o = (grp_state_q == GrpIdle) && !hdr_out_valid_q;
+  assign hdr_fire = hdr_valid_i && hdr_ready_o;
+
+  // Step through the group set-up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_state_q <= GrpIdle;
+    end else begin
+      unique case (grp_state_q)
+        GrpIdle: if (hdr_fire) grp_state_q <= GrpMcq;
+        GrpMcq:  grp_state_q <= GrpLoad;
+        GrpLoad: grp_state_q <= GrpOpen;
+        GrpOpen: if (est_fire && est_i.last) grp_state_q <= GrpIdle;
+        default: grp_state_q <= GrpIdle;
+      endcase
+    end
+  end
+
+  // Capture the group fields
+  always_ff @(posedge clk_i) begin
+    if (hdr_fire) begin
+      grp_m_q   <= hdr_i.n0_m;
+      grp_e_q   <= hdr_i.n0_e;
+      grp_mod_q <= hdr_i.job.modulation;
+      grp_nt_q  <= hdr_i.job.nt;
+      grp_nr_q  <= hdr_i.job.nr;
+    end
+    if (grp_state_q == GrpMcq) begin
+      grp_mcq2_q <= Mcq2W'((32'(grp_m_q) * 32'(Cq2Table[grp_mod_q]) + 32'(1 << 13)) >> 14);
+    end
+    if (grp_state_q == GrpLoad) begin
+      grp_load_q <= GW'(Mcq2W'(grp_mcq2_q + Mcq2W'(32)) >> 6);
+    end
+  end
+
+  // Forward the header
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_out_valid_q <= 1'b0;
+    end else if (hdr_fire) begin
+      hdr_out_valid_q <= 1'b1;
+    end else if (hdr_ready_i) begin
+      hdr_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_fire) begin
+      hdr_out_q <= hdr_i;
+    end
+  end
+
+  assign hdr_valid_o = hdr_out_valid_q;
+  assign hdr_o = hdr_out_q;
+
+  // ---------------------------------------------------------------------------
+  // Estimate slot
+  // ---------------------------------------------------------------------------
+
+  logic slot_busy_q;
+  logic [SlotCntW-1:0] cyc_q;
+  logic [SlotCntW-1:0] slot_len_q;
+  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][SampleW-1:0] raw_q;
+  logic [CqW-1:0] slot_cq_q;
+  logic [ShiftW-1:0] slot_shift_q;
+  logic [2:0] slot_nt_q;
+  logic [2:0] slot_nr_q;
+  logic [GW-1:0] slot_load_q;
+  logic slot_half_q;
+  logic [EstIdxW-1:0] slot_est_q;
+  logic slot_last_q;
+  logic [OutPtrW:0] used_q;
+  logic out_fire;
+
+  assign est_ready_o = (grp_state_q == GrpOpen) && (!slot_busy_q || cyc_q == slot_len_q - 1) &&
+                       (used_q < (OutPtrW + 1)'(OutDepth));
+  assign est_fire = est_valid_i && est_ready_o;
+
+  // Run the slot counter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= 1'b0;
+      cyc_q <= '0;
+      slot_len_q <= SlotCntW'(SlotShort);
+    end else if (est_fire) begin
+      slot_busy_q <= 1'b1;
+      cyc_q <= '0;
+      slot_len_q <= (grp_nt_q <= 3'd2) ? SlotCntW'(SlotShort) : SlotCntW'(SlotLong);
+    end else if (slot_busy_q) begin
+      if (cyc_q == slot_len_q - 1) begin
+        slot_busy_q <= 1'b0;
+      end
+      cyc_q <= cyc_q + 1'b1;
+    end
+  end
+
+  // Capture the estimate
+  always_ff @(posedge clk_i) begin
+    if (est_fire) begin
+      raw_q <= est_i.h;
+      slot_cq_q <= CqTable[grp_mod_q];
+      slot_shift_q <= ShiftW'(9 + int'(grp_e_q));
+      slot_nt_q <= grp_nt_q;
+      slot_nr_q <= grp_nr_q;
+      slot_load_q <= grp_load_q;
+      slot_half_q <= est_i.half;
+      slot_est_q <= est_i.est;
+      slot_last_q <= est_i.last;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel scaling, one layer column per cycle
+  // ---------------------------------------------------------------------------
+
+  logic scale_valid_q;
+  logic [1:0] scale_col_q;
+  logic scale_last_q;
+  logic [ShiftW-1:0] scale_shift_q;
+  logic signed [MaxAnt-1:0][1:0][ScaleProdW-1:0] scale_prod_q;
+  hs_arr_t hs_q;
+  logic scale_issue;
+
+  assign scale_issue = slot_busy_q && (cyc_q < SlotCntW'(slot_nt_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_valid_q <= 1'b0;
+    end else begin
+      scale_valid_q <= scale_issue;
+    end
+  end
+
+  // Multiply one column by c_q
+  always_ff @(posedge clk_i) begin
+    if (scale_issue) begin
+      scale_col_q   <= cyc_q[1:0];
+      scale_last_q  <= (cyc_q == SlotCntW'(slot_nt_q) - 1);
+      scale_shift_q <= slot_shift_q;
+      for (int r = 0; r < MaxAnt; r++) begin
+        for (int part = 0; part < 2; part++) begin
+          if (r < int'(slot_nr_q)) begin
+            scale_prod_q[r][part] <=
+                ScaleProdW'($signed(raw_q[r][cyc_q[1:0]][part]) * $signed({1'b0, slot_cq_q}));
+          end else begin
+            scale_prod_q[r][part] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Round the column and clear the unused ones
+  always_ff @(posedge clk_i) begin
+    if (scale_valid_q) begin
+      for (int r = 0; r < MaxAnt; r++) begin
+        for (int part = 0; part < 2; part++) begin
+          hs_q[r][scale_col_q][part] <= scale_round(scale_prod_q[r][part], scale_shift_q);
+        end
+        for (int col = 0; col < MaxLayers; col++) begin
+          if (scale_last_q && col > int'(scale_col_q)) begin
+            hs_q[r][col] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gram pairs, one entry per cycle
+  // ---------------------------------------------------------------------------
+
+  logic pair_busy_q;
+  logic [PairIdxW-1:0] pair_idx_q;
+  logic [PairIdxW-1:0] pair_last_q;
+  logic [GW-1:0] pair_load_q;
+  logic pair_half_q;
+  logic [EstIdxW-1:0] pair_est_q;
+  logic pair_grp_last_q;
+  logic pair_start;
+
+  // Pairs start once column 0 is scaled and may run into the next slot,
+  // because a column is only overwritten two cycles after its slot starts
+  assign pair_start = slot_busy_q && (cyc_q == SlotCntW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_busy_q <= 1'b0;
+      pair_idx_q  <= '0;
+    end else if (pair_start) begin
+      pair_busy_q <= 1'b1;
+      pair_idx_q  <= '0;
+    end else if (pair_busy_q) begin
+      if (pair_idx_q == pair_last_q) begin
+        pair_busy_q <= 1'b0;
+      end
+      pair_idx_q <= pair_idx_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_start) begin
+      pair_last_q <= pair_count(slot_nt_q) - 1'b1;
+      pair_load_q <= slot_load_q;
+      pair_half_q <= slot_half_q;
+      pair_est_q <= slot_est_q;
+      pair_grp_last_q <= slot_last_q;
+    end
+  end
+
+  // Stage A: operands
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic diag;
+    logic [1:0] k;
+    logic [2:0] off;
+    logic [GW-1:0] load;
+  } pair_meta_t;
+
+  logic opa_valid_q;
+  pair_meta_t opa_meta_q;
+  logic signed [MaxAnt-1:0][1:0][HsW-1:0] opa_a_q;
+  logic signed [MaxAnt-1:0][1:0][HsW-1:0] opa_b_q;
+  hs_arr_t asm_hs_q;
+  logic asm_half_q;
+  logic [EstIdxW-1:0] asm_est_q;
+  logic asm_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opa_valid_q <= 1'b0;
+    end else begin
+      opa_valid_q <= pair_busy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_busy_q) begin
+      opa_meta_q.first <= (pair_idx_q == '0);
+      opa_meta_q.last <= (pair_idx_q == pair_last_q);
+      opa_meta_q.diag <= (PairK[pair_idx_q] == PairL[pair_idx_q]);
+      opa_meta_q.k <= PairK[pair_idx_q];
+      opa_meta_q.off <= PairOff[pair_idx_q];
+      opa_meta_q.load <= pair_load_q;
+      for (int r = 0; r < MaxAnt; r++) begin
+        opa_a_q[r] <= hs_q[r][PairK[pair_idx_q]];
+        opa_b_q[r] <= hs_q[r][PairL[pair_idx_q]];
+      end
+    end
+  end
+
+  // Snapshot the scaled channel with the last pair
+  always_ff @(posedge clk_i) begin
+    if (pair_busy_q && pair_idx_q == pair_last_q) begin
+      asm_hs_q   <= hs_q;
+      asm_half_q <= pair_half_q;
+      asm_est_q  <= pair_est_q;
+      asm_last_q <= pair_grp_last_q;
+    end
+  end
+
+  // Stage B: products
+  logic opb_valid_q;
+  pair_meta_t opb_meta_q;
+  logic signed [MaxAnt-1:0][3:0][PairProdW-1:0] opb_prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opb_valid_q <= 1'b0;
+    end else begin
+      opb_valid_q <= opa_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (opa_valid_q) begin
+      opb_meta_q <= opa_meta_q;
+      for (int r = 0; r < MaxAnt; r++) begin
+        opb_prod_q[r][0] <= $signed(opa_a_q[r][0]) * $signed(opa_b_q[r][0]);
+        opb_prod_q[r][1] <= $signed(opa_a_q[r][1]) * $signed(opa_b_q[r][1]);
+        opb_prod_q[r][2] <= $signed(opa_a_q[r][0]) * $signed(opa_b_q[r][1]);
+        opb_prod_q[r][3] <= $signed(opa_a_q[r][1]) * $signed(opa_b_q[r][0]);
+      end
+    end
+  end
+
+  // Stage C: sums over the antennas
+  logic opc_valid_q;
+  pair_meta_t opc_meta_q;
+  logic signed [PairSumW-1:0] opc_re_q;
+  logic signed [PairSumW-1:0] opc_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opc_valid_q <= 1'b0;
+    end else begin
+      opc_valid_q <= opb_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (opb_valid_q) begin
+      logic signed [PairSumW-1:0] sum_re;
+      logic signed [PairSumW-1:0] sum_im;
+      sum_re = '0;
+      sum_im = '0;
+      for (int r = 0; r < MaxAnt; r++) begin
+        sum_re = sum_re + PairSumW'($signed(opb_prod_q[r][0])) +
+            PairSumW'($signed(opb_prod_q[r][1]));
+        sum_im = sum_im + PairSumW'($signed(opb_prod_q[r][2])) -
+            PairSumW'($signed(opb_prod_q[r][3]));
+      end
+      opc_meta_q <= opb_meta_q;
+      opc_re_q   <= sum_re;
+      opc_im_q   <= sum_im;
+    end
+  end
+
+  // Stage D: round, load the diagonal and assemble
+  logic [MaxLayers-1:0][GW-1:0] asm_diag_q;
+  logic [5:0][1:0][GW-1:0] asm_off_q;
+  logic [MaxLayers-1:0][GW-1:0] asm_diag_d;
+  logic [5:0][1:0][GW-1:0] asm_off_d;
+  logic push;
+
+  always_comb begin
+    asm_diag_d = opc_meta_q.first ? '0 : asm_diag_q;
+    asm_off_d  = opc_meta_q.first ? '0 : asm_off_q;
+    if (opc_meta_q.diag) begin
+      asm_diag_d[opc_meta_q.k] = gram_round(opc_re_q, opc_meta_q.load);
+    end else begin
+      asm_off_d[opc_meta_q.off][0] = gram_round(opc_re_q, '0);
+      asm_off_d[opc_meta_q.off][1] = gram_round(opc_im_q, '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (opc_valid_q) begin
+      asm_diag_q <= asm_diag_d;
+      asm_off_q  <= asm_off_d;
+    end
+  end
+
+  assign push = opc_valid_q && opc_meta_q.last;
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+
+  vol_gram_t out_mem_q[OutDepth];
+  logic [OutPtrW-1:0] out_wr_q;
+  logic [OutPtrW-1:0] out_rd_q;
+  logic [OutPtrW:0] out_count_q;
+
+  assign out_fire = gram_valid_o && gram_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_q <= '0;
+      out_rd_q <= '0;
+      out_count_q <= '0;
+      used_q <= '0;
+    end else begin
+      if (push) begin
+        out_wr_q <= out_wr_q + 1'b1;
+      end
+      if (out_fire) begin
+        out_rd_q <= out_rd_q + 1'b1;
+      end
+      out_count_q <= out_count_q + (OutPtrW + 1)'(push) - (OutPtrW + 1)'(out_fire);
+      used_q <= used_q + (OutPtrW + 1)'(est_fire) - (OutPtrW + 1)'(out_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      out_mem_q[out_wr_q].half <= asm_half_q;
+      out_mem_q[out_wr_q].est <= asm_est_q;
+      out_mem_q[out_wr_q].last <= asm_last_q;
+      out_mem_q[out_wr_q].hs <= asm_hs_q;
+      out_mem_q[out_wr_q].g_diag <= asm_diag_d;
+      out_mem_q[out_wr_q].g_off <= asm_off_d;
+    end
+  end
+
+  assign gram_valid_o = (out_count_q != '0);
+  assign gram_o = out_mem_q[out_rd_q];
+
+`ifndef SYNTHESIS
+  // Hold the header and the Gram output until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(
+      hdr_o
+  ))
+  else $error("vol_gram_prep: header dropped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gram_valid_o && !gram_ready_i |=> gram_valid_o && $stable(
+      gram_o
+  ))
+  else $error("vol_gram_prep: Gram output dropped");
+
+  // Never push into a full queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> out_count_q < (OutPtrW + 1)'(OutDepth) ||
+                   out_fire)
+  else $error("vol_gram_prep: output queue overflow");
+
+  // Pairs of two estimates never overlap
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_start |-> !pair_busy_q ||
+                   pair_idx_q == pair_last_q)
+  else $error("vol_gram_prep: pair sequences overlap");
+
+  // Estimates carry the half of their header
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_fire |-> est_i.half == hdr_out_q.half)
+  else $error("vol_gram_prep: estimate of another half");
+`endif
+
+endmodule
