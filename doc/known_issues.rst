@@ -34,6 +34,25 @@ Features not built
      - The ``coverage``, ``formal``, ``mutants``, ``synth`` and ``pnr`` make
        targets do not exist yet.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``chol_accuracy``
+     - About 10 of 3,200 factors of the ``tb_chol`` dump exceed the stated
+       bound on ``L^H L - P^T G P``. They belong to nearly collinear columns at
+       high SNR. The interpolated inverse square root has a relative error of
+       about 1e-4, which the Schur update turns into an absolute error of about
+       1e-4 of the largest Gram entry, so the complement of the second layer is
+       lost under it and floors at the loading. The reference model has the
+       same arithmetic, so the RTL matches it bit for bit. A Newton step after
+       the table would remove the error.
+
 Weaknesses
 ----------
 

@@ -1,7 +1,7 @@
 # Test list and recipes, included by the Makefile
 
 MODEL_BUILD := $(BUILD)/model
-UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64,$(t)_sim $(t)_verilator)
+UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol,$(t)_sim $(t)_verilator) chol_accuracy
 TOP_TESTS :=
 ALL_TESTS := test_model python_checks $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -24,23 +24,31 @@ test-python: $(LOGS)/expected.txt
 	$(call run_test,python_checks,VOL_BUILD=$(abspath $(MODEL_BUILD)) $(PYTHON) dv/python/run_all.py)
 
 # Unit and top-level testbenches in the simulator and in Verilator
-#   $(call bench,NAME,FILELIST,TOP,CSOURCES,OPTIONS)
+#   $(call bench,NAME,FILELIST,TOP,CSOURCES,OPTIONS,PLUSARGS)
 define bench
 t-$(1)-sim: $$(LOGS)/expected.txt
-	$$(call run_test,$(1)_sim,$$(call sim_run,$(2),$(4),$(3),$$(SEED),--timescale 1ns/1ps $(5)))
+	$$(call run_test,$(1)_sim,$$(call sim_run,$(2),$(4),$(3),$$(SEED),--timescale 1ns/1ps $(5) $(6)))
 
 t-$(1)-verilator: $$(LOGS)/expected.txt
 	$$(call run_test,$(1)_verilator,$$(VERILATOR_SIM) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model \
 		-f $(2) $(4) $(5) --top-module $(3) --Mdir $$(BUILD)/$(1)_vl -o $(3) \
-		&& $$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2)
+		&& $$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2 $(6))
 endef
 
 MODEL_DPI_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_model_dpi.c
+CHOL_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_memory.c dv/model/vol_model.c \
+	dv/unit/chol/tb_chol_dpi.c
+CHOL_DUMP := $(abspath $(BUILD))/chol_factors.txt
 
 $(eval $(call bench,tb_dma,dv/unit/dma/tb_dma.f,tb_dma,,))
 $(eval $(call bench,tb_lanes,dv/unit/lanes/tb_lanes.f,tb_lanes,$(MODEL_DPI_C),))
 $(eval $(call bench,tb_lanes64,dv/unit/lanes/tb_lanes.f,tb_lanes,$(MODEL_DPI_C),-GLayout=1))
+$(eval $(call bench,tb_chol,dv/unit/chol/tb_chol.f,tb_chol,$(CHOL_C),,+groups=60 +seed=$(SEED) +dump=$(CHOL_DUMP)))
 
-test-units: $(foreach t,tb_dma tb_lanes tb_lanes64,t-$(t)-sim t-$(t)-verilator)
+# Accuracy of the factors against double precision, from the Verilator run's dump
+t-chol-accuracy: t-tb_chol-verilator
+	$(call run_test,chol_accuracy,$(PYTHON) dv/unit/chol/check_factors.py $(CHOL_DUMP))
+
+test-units: $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol,t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
 
 test-top: $(LOGS)/expected.txt

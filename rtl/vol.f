@@ -15,8 +15,13 @@ rtl/vol_dma_wr.sv
 rtl/vol_dma.sv
 rtl/vol_ingest_float.sv
 rtl/vol_ingest.sv
+rtl/vol_gram_prep.sv
+rtl/vol_gram_mf.sv
 rtl/vol_gram.sv
 rtl/vol_isq.sv
+rtl/vol_chol_const.sv
+rtl/vol_chol_ring.sv
+rtl/vol_chol_post.sv
 rtl/vol_chol.sv
 rtl/vol_chbuf.sv
 rtl/vol_mf_fifo.sv
