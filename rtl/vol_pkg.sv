@@ -2,6 +2,11 @@
 
 package vol_pkg;
 
+  // The package lists every size, format, code and register of the block for
+  // the documents, the register header and the testbenches, so a build need
+  // not use each of them.
+  // verilator lint_off UNUSEDPARAM
+
   // ---------------------------------------------------------------------------
   // Build-time configuration
   // ---------------------------------------------------------------------------
@@ -548,6 +553,7 @@ package vol_pkg;
     logic half;
     logic [EstIdxW-1:0] est;
     logic last;
+    logic poisoned;
     logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs;
     logic [MaxLayers-1:0][GW-1:0] g_diag;
     logic [5:0][1:0][GW-1:0] g_off;  // g01 g02 g03 g12 g13 g23, g_ij = sum conj(hs_ri) hs_rj
@@ -743,5 +749,7 @@ package vol_pkg;
     end
     return bits;
   endfunction
+
+  // verilator lint_on UNUSEDPARAM
 
 endpackage
