@@ -13,6 +13,8 @@ module vol_mon
     input vol_job_end_t job_end_i,
     input logic [JobSeqW-1:0] rec_jseq_i,
     output vol_status_rec_t rec_o,
+    input logic stop_valid_i,
+    input logic [JobSeqW-1:0] stop_jseq_i,
     input logic clip_valid_i,
     input logic [JobSeqW-1:0] clip_jseq_i,
     input logic clamp_valid_i,
@@ -69,6 +71,8 @@ module vol_mon
   vol_counts_t slot_counts_q[Slots];
   logic [PivotW-1:0] slot_pivot_q[Slots];
   logic [CycW-1:0] slot_start_q[Slots];
+  logic [CycW-1:0] slot_cycles_q[Slots];
+  logic [Slots-1:0] slot_stopped_q;
   logic [CycW-1:0] now_q;
 
   logic clip_fresh;
@@ -147,13 +151,33 @@ module vol_mon
     end
   end
 
+  // Freeze a job's duration at its last LLR beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_stopped_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (job_start_valid_i && job_start_i.jseq == JobSeqW'(s)) begin
+          slot_stopped_q[s] <= 1'b0;
+        end else if (stop_valid_i && stop_jseq_i == JobSeqW'(s)) begin
+          slot_stopped_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stop_valid_i) begin
+      slot_cycles_q[stop_jseq_i] <= now_q - slot_start_q[stop_jseq_i];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Status record image
   // ---------------------------------------------------------------------------
 
-  // The record is combinational in rec_jseq_i. CYCLES is the count up to the
-  // cycle in which the record is read, so the sequencer takes that field in
-  // the cycle the job's last LLR beat is accepted by the memory master.
+  // The record is combinational in rec_jseq_i. CYCLES runs from the job's
+  // start to the cycle of its stop report, the last LLR beat of the job.
   vol_counts_t rec_counts;
 
   assign rec_counts = slot_counts_q[rec_jseq_i];
@@ -174,7 +198,8 @@ module vol_mon
     rec_o.events[EvRecover] = rec_counts.recoveries != '0;
     rec_o.events[EvWhiten] = rec_counts.whiten != '0;
     rec_o.worst_pivot = 32'(slot_pivot_q[rec_jseq_i]);
-    rec_o.cycles = now_q - slot_start_q[rec_jseq_i];
+    rec_o.cycles = slot_stopped_q[rec_jseq_i] ? slot_cycles_q[rec_jseq_i] :
+        now_q - slot_start_q[rec_jseq_i];
   end
 
   // ---------------------------------------------------------------------------

@@ -35,6 +35,9 @@ module vol_seq
     output vol_job_end_t job_end_o,
     output logic [JobSeqW-1:0] rec_jseq_o,
     input vol_status_rec_t rec_i,
+    input logic llr_last_i,
+    output logic stop_valid_o,
+    output logic [JobSeqW-1:0] stop_jseq_o,
     output logic busy_o
 );
 
@@ -638,6 +641,9 @@ module vol_seq
       .llr_issue_jseq_i   (llr_cmd_q.jseq),
       .tok_done_valid_i   (tok_fire && tok_o.last_job),
       .tok_done_jseq_i    (tok_o.job.jseq),
+      .llr_last_valid_i   (llr_last_i),
+      .stop_valid_o       (stop_valid_o),
+      .stop_jseq_o        (stop_jseq_o),
       .evt_valid_i        (evt_valid_i),
       .evt_i              (evt_i),
       .stat_valid_o       (stat_valid),

@@ -21,6 +21,9 @@ module vol_seq_end
     input logic [JobSeqW-1:0] llr_issue_jseq_i,
     input logic tok_done_valid_i,
     input logic [JobSeqW-1:0] tok_done_jseq_i,
+    input logic llr_last_valid_i,
+    output logic stop_valid_o,
+    output logic [JobSeqW-1:0] stop_jseq_o,
     input logic evt_valid_i,
     input vol_dma_evt_t evt_i,
     output logic stat_valid_o,
@@ -59,6 +62,8 @@ module vol_seq_end
   logic [Depth-1:0][WrCntW-1:0] wr_issued_q;
   logic [Depth-1:0][WrCntW-1:0] wr_done_q;
   logic [Depth-1:0] tok_done_q;
+  logic [Depth-1:0][WrCntW-1:0] beats_done_q;
+  logic [Depth-1:0] malformed_q;
   logic [Depth-1:0] stat_needed_q;
   logic [Depth-1:0] stat_issued_q;
   logic [Depth-1:0] stat_done_q;
@@ -67,6 +72,7 @@ module vol_seq_end
   logic [PtrW-1:0] tail_q;
   logic [PtrW-1:0] stat_ptr_q;
   logic [PtrW-1:0] head_q;
+  logic [PtrW-1:0] beat_ptr_q;
   stat_state_e stat_state_q;
 
   logic [JobSeqW-1:0] tail_idx;
@@ -91,6 +97,37 @@ module vol_seq_end
   assign tail_idx = tail_q[JobSeqW-1:0];
   assign stat_idx = stat_ptr_q[JobSeqW-1:0];
   assign head_idx = head_q[JobSeqW-1:0];
+
+  // Follow the last LLR beats, which arrive in job order
+  logic [JobSeqW-1:0] beat_idx;
+  logic beat_pending;
+  logic [WrCntW-1:0] beats_now;
+  logic beat_complete;
+
+  assign beat_idx = beat_ptr_q[JobSeqW-1:0];
+  assign beat_pending = beat_ptr_q != tail_q;
+  assign beats_now = beats_done_q[beat_idx] + WrCntW'(llr_last_valid_i);
+  assign beat_complete = beat_pending && tok_done_q[beat_idx] &&
+      (beats_now == wr_issued_q[beat_idx]);
+  assign stop_valid_o = beat_complete;
+  assign stop_jseq_o = beat_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_ptr_q   <= '0;
+      beats_done_q <= '0;
+    end else begin
+      if (alloc) begin
+        beats_done_q[tail_idx] <= '0;
+      end
+      if (llr_last_valid_i) begin
+        beats_done_q[beat_idx] <= beats_now;
+      end
+      if (beat_complete) begin
+        beat_ptr_q <= beat_ptr_q + 1'b1;
+      end
+    end
+  end
 
   // Allocate at the tail
   assign alloc_ready_o = (tail_q - head_q) != PtrW'(Depth);
@@ -124,6 +161,7 @@ module vol_seq_end
       wr_issued_q <= '0;
       wr_done_q <= '0;
       tok_done_q <= '0;
+      malformed_q <= '0;
       stat_needed_q <= '0;
       stat_issued_q <= '0;
       stat_done_q <= '0;
@@ -133,6 +171,7 @@ module vol_seq_end
         wr_issued_q[tail_idx] <= '0;
         wr_done_q[tail_idx] <= '0;
         tok_done_q[tail_idx] <= alloc_malformed;
+        malformed_q[tail_idx] <= alloc_malformed;
         stat_needed_q[tail_idx] <= alloc_stat_ok;
         stat_issued_q[tail_idx] <= 1'b0;
         stat_done_q[tail_idx] <= 1'b0;
@@ -160,7 +199,7 @@ module vol_seq_end
   // Find the next job whose LLR writes are all complete
   assign stat_pending = stat_ptr_q != tail_q;
   assign stat_ready_entry = stat_pending && tok_done_q[stat_idx] &&
-      (wr_done_q[stat_idx] == wr_issued_q[stat_idx]);
+      (wr_done_q[stat_idx] == wr_issued_q[stat_idx]) && (beat_ptr_q != stat_ptr_q);
   assign stat_skip = (stat_state_q == StatIdle) && stat_ready_entry && !stat_needed_q[stat_idx];
   assign stat_load = stat_state_q == StatSample;
   assign rec_jseq_o = stat_idx;
@@ -205,6 +244,10 @@ module vol_seq_end
     stat_rec.tag = entry_q[stat_idx].tag;
     stat_rec.code = entry_q[stat_idx].code;
     stat_rec.field = entry_q[stat_idx].field;
+    stat_rec.events[EvPoison] = entry_q[stat_idx].code == StatusReadErr;
+    if (malformed_q[stat_idx]) begin
+      stat_rec.cycles = '0;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -296,6 +339,10 @@ module vol_seq_end
   ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_fire |-> !(stat_ptr_q == head_q));
+
+  // Check that every last beat belongs to a job with an open LLR write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      llr_last_valid_i |-> beat_pending && (beats_done_q[beat_idx] < wr_issued_q[beat_idx]));
 
   // Check that jobs end in allocation order
   logic [JobSeqW-1:0] expect_end_q;

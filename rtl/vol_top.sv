@@ -43,6 +43,9 @@ module vol_top
 
   logic [JobSeqW-1:0] seq_mon_rec_jseq;
   vol_status_rec_t mon_seq_rec;
+  logic seq_mon_stop_valid;
+  logic [JobSeqW-1:0] seq_mon_stop_jseq;
+  logic llr_last_beat;
 
   logic [7:0] csr_mon_clear;
   logic [7:0][31:0] mon_csr_count;
@@ -175,6 +178,9 @@ module vol_top
   logic [JobSeqW-1:0] trellis_recover_jseq;
   logic [2:0] trellis_recover_count;
 
+  // Mark the last beat of every LLR chunk for the job cycle count
+  assign llr_last_beat = llr_dma_beat_valid && llr_dma_beat_ready && llr_dma_beat.last;
+
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
@@ -229,6 +235,9 @@ module vol_top
       .job_end_o        (seq_job_end),
       .rec_jseq_o       (seq_mon_rec_jseq),
       .rec_i            (mon_seq_rec),
+      .llr_last_i       (llr_last_beat),
+      .stop_valid_o     (seq_mon_stop_valid),
+      .stop_jseq_o      (seq_mon_stop_jseq),
       .busy_o           (seq_busy)
   );
 
@@ -462,6 +471,8 @@ module vol_top
       .job_end_i        (seq_job_end),
       .rec_jseq_i       (seq_mon_rec_jseq),
       .rec_o            (mon_seq_rec),
+      .stop_valid_i     (seq_mon_stop_valid),
+      .stop_jseq_i      (seq_mon_stop_jseq),
       .clip_valid_i     (ingest_clip_valid),
       .clip_jseq_i      (ingest_clip_jseq),
       .clamp_valid_i    (ingest_clamp_valid),
