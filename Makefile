@@ -20,7 +20,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign u
 	-O2 -j $(JOBS) -CFLAGS -O1
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab clean \
-	test-model test-python test-units test-top summary
+	test-header test-model test-python test-units test-top
 
 all: lint test elab
 
@@ -65,7 +65,7 @@ include dv/tests.mk
 test:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k test-model test-python test-units test-top
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-header test-model test-python test-units test-top
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
 
 clean:

@@ -3,7 +3,7 @@
 MODEL_BUILD := $(BUILD)/model
 UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol,$(t)_sim $(t)_verilator) chol_accuracy
 TOP_TESTS :=
-ALL_TESTS := test_model python_checks $(UNIT_TESTS) $(TOP_TESTS)
+ALL_TESTS := reg_header test_model python_checks $(UNIT_TESTS) $(TOP_TESTS)
 
 # Run one test command into its log and record the exit status
 #   $(call run_test,NAME,COMMAND)
@@ -15,6 +15,11 @@ endef
 $(LOGS)/expected.txt:
 	@mkdir -p $(LOGS)
 	@echo $(ALL_TESTS) > $@
+
+# Register header matches the package
+test-header: $(LOGS)/expected.txt
+	$(call run_test,reg_header,$(PYTHON) scripts/gen_reg_header.py $(BUILD)/vol_regs.h \
+		&& diff sw/vol_regs.h $(BUILD)/vol_regs.h && echo "reg_header: 1 passed, 0 failed")
 
 # Reference model
 test-model: $(LOGS)/expected.txt
