@@ -1,0 +1,4 @@
+-f rtl/vol.f
+dv/tb/vol_tb_pkg.sv
+dv/tb/vol_tb_axi_mem.sv
+dv/tb/tb.sv

@@ -1,0 +1,1165 @@
+// Volery-MIMO top-level testbench
+
+module tb;
+
+  import vol_pkg::*;
+  import vol_tb_pkg::*;
+
+
+  logic clk;
+  logic rst_n;
+  vol_apb_req_t apb_req;
+  vol_apb_rsp_t apb_rsp;
+  vol_axi_req_t axi_req;
+  vol_axi_rsp_t axi_rsp;
+  logic irq;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Count cycles on the falling edge so that every rising-edge process sees one value
+  always @(negedge clk) cycle++;
+
+  vol_top u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .irq_o    (irq)
+  );
+
+  vol_tb_axi_mem u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // Check idle outputs during reset
+  int unsigned reset_busy_cycles = 0;
+  string reset_busy_first = "";
+  always @(posedge clk) begin
+    if (!rst_n && (axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
+                   axi_req.w_valid !== 1'b0 || axi_req.b_ready !== 1'b0 ||
+                   axi_req.r_ready !== 1'b0 || apb_rsp.pready !== 1'b0 || irq !== 1'b0)) begin
+      if (reset_busy_cycles == 0) begin
+        reset_busy_first = $sformatf(
+            "cycle %0d: ar_valid %b aw_valid %b w_valid %b b_ready %b r_ready %b pready %b irq %b",
+            cycle,
+            axi_req.ar_valid,
+            axi_req.aw_valid,
+            axi_req.w_valid,
+            axi_req.b_ready,
+            axi_req.r_ready,
+            apb_rsp.pready,
+            irq
+        );
+      end
+      reset_busy_cycles++;
+    end
+  end
+
+  // Note the first interrupt after each status write response
+  longint unsigned irq_after_status = 0;
+  always @(posedge clk) begin
+    if (rst_n && irq && status_done_cycle.size() > 0 &&
+        irq_after_status <= status_done_cycle[status_done_cycle.size()-1]) begin
+      irq_after_status = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State of the test
+  // ---------------------------------------------------------------------------
+
+  vol_tb_gen gen;
+  vol_tb_job pending[$];
+  int unsigned status_seen = 0;
+  bit hung = 0;
+  string group = "tb";
+
+  int unsigned glob_pivot_floor = 0;
+  int unsigned glob_n0_floor = 'h100;
+  int unsigned glob_cov_load = 'h400;
+  int unsigned glob_clip_level = 'h7FFF;
+  int unsigned glob_clip_shift = 1;
+
+  // ---------------------------------------------------------------------------
+  // APB driver
+  // ---------------------------------------------------------------------------
+
+  // Drive on the falling edge and sample before the rising one, race-free in any simulator
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                            input bit at_edge = 0);
+    int waited = 0;
+    if (!at_edge) @(negedge clk);
+    apb_req.paddr = addr;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.pwdata = write ? wdata : '0;
+    apb_req.pstrb = write ? strb : '0;
+    apb_req.pprot = '0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    forever begin
+      #2;
+      if (apb_rsp.pready === 1'b1) break;
+      @(negedge clk);
+      waited++;
+      if (waited > 200) begin
+        check(group, 0, $sformatf("APB access to %h never completed", addr));
+        break;
+      end
+    end
+    rdata = apb_rsp.prdata;
+    err   = apb_rsp.pslverr;
+    @(negedge clk);
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input bit expect_err = 0);
+    logic [31:0] unused;
+    bit err;
+    apb_access(1, addr, data, strb, unused, err);
+    if (err !== expect_err) begin
+      check(group, 0, $sformatf(
+            "write %h to %h: PSLVERR %0d, expected %0d", data, addr, err, expect_err));
+    end
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_err = 0);
+    bit err;
+    apb_access(0, addr, '0, '0, data, err);
+    if (err !== expect_err) begin
+      check(group, 0, $sformatf("read of %h: PSLVERR %0d, expected %0d", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value, input string name);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check(group, data === value, $sformatf("%s (%h) reads %h, expected %h", name, addr, data, value
+          ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and setup
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_bookkeeping();
+    regions.delete();
+    write_count.delete();
+    hung = 0;
+    pending.delete();
+    status_done_addr.delete();
+    status_done_cycle.delete();
+    status_seen = 0;
+    disarm_errors();
+    glob_pivot_floor = 0;
+    glob_n0_floor = 'h100;
+    glob_cov_load = 'h400;
+    glob_clip_level = 'h7FFF;
+    glob_clip_shift = 1;
+  endtask
+
+  // Reset the design and the memory together, release on a falling edge
+  task automatic reset_all(input int cycles_low = 4);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    apb_req = '0;
+    repeat (cycles_low) @(negedge clk);
+    clear_bookkeeping();
+    mem_reseed = 1;
+    rst_n = 1'b1;
+    trace_clear();
+  endtask
+
+  task automatic set_mem_random(input int ready_percent = 70, input int latency_max = 40);
+    mem_cfg.fixed = 0;
+    mem_cfg.ready_percent = ready_percent;
+    mem_cfg.valid_percent = ready_percent;
+    mem_cfg.latency_min = 2;
+    mem_cfg.latency_max = latency_max;
+  endtask
+
+  task automatic set_mem_fixed(input int latency);
+    mem_cfg.fixed = 1;
+    mem_cfg.fixed_latency = latency;
+  endtask
+
+  // Write the global registers, keeping the value that the block stores
+  task automatic set_globals(input int unsigned pivot_floor, input int unsigned n0_floor,
+                             input int unsigned cov_load, input int unsigned clip_level,
+                             input int unsigned clip_shift);
+    glob_pivot_floor = pivot_floor & 'hFFFF;
+    glob_n0_floor = n0_floor & 'hFF_FFFF;
+    if (glob_n0_floor < 1) glob_n0_floor = 1;
+    glob_cov_load = cov_load & 'hFFFF;
+    if (glob_cov_load < 16) glob_cov_load = 16;
+    glob_clip_level = clip_level & 'h7FFF;
+    glob_clip_shift = clip_shift & 7;
+    apb_write(RegPivotFloor, pivot_floor);
+    apb_write(RegN0Floor, n0_floor);
+    apb_write(RegCovLoad, cov_load);
+    apb_write(RegClipLevel, clip_level);
+    apb_write(RegClipShift, clip_shift);
+  endtask
+
+  task automatic start_block();
+    apb_write(RegIrqEnable, 32'h1);
+    apb_write(RegCtrl, 32'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+
+  // Run the reference model on the job as software describes it
+  task automatic model_job(vol_tb_job job);
+    job.model_code = vol_model_job(
+        job.tag,
+        job.shape,
+        job.trellis,
+        job.size,
+        job.scale,
+        job.ch_addr,
+        job.grp_addr,
+        job.y_addr,
+        job.la_addr,
+        job.llr_addr,
+        job.status_addr,
+        glob_pivot_floor,
+        glob_n0_floor,
+        glob_cov_load,
+        glob_clip_level,
+        glob_clip_shift,
+        0
+    );
+    job.model_field = (job.model_code == 1) ? vol_model_last_field() : 0;
+  endtask
+
+  task automatic program_job(vol_tb_job job);
+    apb_write(RegJobTag, job.tag);
+    apb_write(RegJobShape, job.shape);
+    apb_write(RegJobTrellis, job.trellis);
+    apb_write(RegJobSize, job.size);
+    apb_write(RegJobScale, job.scale);
+    apb_write(RegJobChLo, job.ch_addr[31:0]);
+    apb_write(RegJobChHi, job.ch_addr[63:32]);
+    apb_write(RegJobGrpLo, job.grp_addr[31:0]);
+    apb_write(RegJobGrpHi, job.grp_addr[63:32]);
+    apb_write(RegJobYLo, job.y_addr[31:0]);
+    apb_write(RegJobYHi, job.y_addr[63:32]);
+    apb_write(RegJobLaLo, job.la_addr[31:0]);
+    apb_write(RegJobLaHi, job.la_addr[63:32]);
+    apb_write(RegJobLlrLo, job.llr_addr[31:0]);
+    apb_write(RegJobLlrHi, job.llr_addr[63:32]);
+    apb_write(RegJobStatLo, job.status_addr[31:0]);
+    apb_write(RegJobStatHi, job.status_addr[63:32]);
+  endtask
+
+  // Register the job's write areas, run the model and push the job
+  task automatic submit(vol_tb_job job, input bit expect_refused = 0);
+    vol_tb_region_t area;
+    job.exp_field = job.check_field();
+    job.exp_code  = (job.exp_field != 0) ? 1 : 0;
+    if (!expect_refused) begin
+      area = '{
+          lo: job.llr_addr,
+          hi: job.llr_addr + longint'(job.llr_area),
+          tag: job.tag,
+          status: 0
+      };
+      if (job.exp_code == 0) regions.push_back(area);
+      if (job.status_addr[4:0] == 0) begin
+        area = '{lo: job.status_addr, hi: job.status_addr + 32, tag: job.tag, status: 1};
+        regions.push_back(area);
+      end
+      model_job(job);
+      if (job.model_code != job.exp_code || job.model_field != job.exp_field) begin
+        check(group, 0, $sformatf(
+              "model gives code %0d field %0d, descriptor rules give %0d/%0d (%s)",
+              job.model_code,
+              job.model_field,
+              job.exp_code,
+              job.exp_field,
+              job.describe()
+              ));
+      end
+    end
+    program_job(job);
+    apb_write(RegJobPush, 32'h0, 4'hF, expect_refused);
+    if (!expect_refused) pending.push_back(job);
+  endtask
+
+  // Bound on the cycles of one job, from its shape
+  function automatic longint unsigned job_bound(vol_tb_job job);
+    int bound;
+    if (job.exp_code == 1) return 2000;
+    bound = 5000 + 16 * job.num_re() * job.nt + 600 * job.num_groups() * (job.nsym + 2);
+    return 64'(bound);
+  endfunction
+
+  // Give up on a job stream after this many cycles without an AXI handshake
+  localparam longint unsigned StallCycles = 20000;
+
+  // Wait until every pending job has written its status record
+  task automatic wait_jobs();
+    int expected = 0;
+    int unsigned last_events;
+    longint unsigned last_change;
+    longint unsigned start = cycle;
+    longint unsigned deadline = cycle;
+    foreach (pending[i]) begin
+      if (pending[i].status_addr[4:0] == 0) expected++;
+      deadline += job_bound(pending[i]);
+    end
+    expected += status_seen;
+    last_events = trace_events;
+    last_change = cycle;
+    while (status_done_addr.size() < expected && cycle < deadline &&
+           cycle - last_change < StallCycles) begin
+      @(negedge clk);
+      if (trace_events != last_events) begin
+        last_events = trace_events;
+        last_change = cycle;
+      end
+    end
+    hung = status_done_addr.size() < expected;
+    check(group, !hung, $sformatf(
+          "watchdog: %0d of %0d status records after %0d cycles, %0d handshakes, %0d read bursts open",
+          status_done_addr.size() - status_seen,
+          expected - status_seen,
+          cycle - start,
+          trace_events,
+          reads_outstanding
+          ));
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Compare LLR bytes with the model, report the first difference as a case
+  function automatic void check_llrs(vol_tb_job job, bit allow_missing);
+    int mismatches = 0;
+    int missing = 0;
+    int repeated = 0;
+    int no_model = 0;
+    string first = "";
+    for (int i = 0; i < job.llr_bytes(); i++) begin
+      longint unsigned addr = job.llr_addr + longint'(i);
+      int expected = vol_exp_rd(addr);
+      int got = int'(vol_mem_rd(addr));
+      int count = write_count.exists(addr) ? write_count[addr] : 0;
+      if (count > 1) repeated++;
+      if (count == 0) begin
+        if (!allow_missing) missing++;
+        continue;
+      end
+      if (expected < 0) begin
+        no_model++;
+        continue;
+      end
+      if (got != expected) begin
+        if (mismatches == 0) begin
+          int per_re = job.nt * job.q;
+          first = $sformatf(
+              "test %s seed %0d, %s: LLR at %h (RE %0d, layer %0d, bit %0d) is %0d, expected %0d",
+              test_name,
+              test_seed,
+              job.describe(),
+              addr,
+              i / per_re,
+              (i % per_re) / job.q,
+              i % job.q,
+              $signed(
+                  8'(got)
+              ),
+              $signed(
+                  8'(expected)
+              )
+          );
+        end
+        mismatches++;
+      end
+    end
+    check(group, mismatches == 0, $sformatf("%0d LLR bytes differ, first: %s", mismatches, first));
+    check(group, missing == 0 && repeated == 0, $sformatf(
+          "tag %0d: %0d LLR bytes never written, %0d written more than once",
+          job.tag,
+          missing,
+          repeated
+          ));
+    check(group, no_model == 0, $sformatf(
+          "tag %0d: the model wrote no expected value for %0d LLR bytes", job.tag, no_model));
+  endfunction
+
+  function automatic int status_byte(vol_tb_job job, int offset);
+    return int'(vol_mem_rd(job.status_addr + 64'(offset)));
+  endfunction
+
+  // Check the status record against the rules and, for clean jobs, against the model
+  function automatic void check_status(vol_tb_job job, bit compare_model);
+    int tag;
+    int differ = 0;
+    string first = "";
+    tag = status_byte(job, 0) | (status_byte(job, 1) << 8);
+    job.cycles = status_byte(job, 24) | (status_byte(job, 25) << 8) | (status_byte(job, 26) << 16) |
+        (status_byte(job, 27) << 24);
+    check(group, tag == (job.tag & 'hFFFF) && status_byte(job, 2) == job.exp_code && status_byte(
+          job, 3) == job.exp_field, $sformatf(
+          "status of %s: tag %0d code %0d field %0d, expected %0d/%0d/%0d",
+          job.describe(),
+          tag,
+          status_byte(
+              job, 2
+          ),
+          status_byte(
+              job, 3
+          ),
+          job.tag,
+          job.exp_code,
+          job.exp_field
+          ));
+    check(group, status_byte(job, 18) == 0 && status_byte(job, 19) == 0 && status_byte(job, 23
+          ) == 0 && status_byte(job, 28) == 0 && status_byte(job, 29) == 0 && status_byte(job, 30
+          ) == 0 && status_byte(job, 31) == 0, $sformatf(
+          "tag %0d: reserved status bytes not zero", job.tag));
+    if (job.exp_code == 1) begin
+      check(group, job.cycles == 0, $sformatf(
+            "tag %0d: malformed job reports %0d cycles", job.tag, job.cycles));
+    end
+    if (job.read_error) begin
+      check(group, status_byte(job, 4) [EvPoison], $sformatf(
+            "tag %0d: poisoned flag not set after a read error", job.tag));
+    end
+    if (compare_model) begin
+      for (int i = 0; i < 32; i++) begin
+        int expected = vol_exp_rd(job.status_addr + longint'(i));
+        if (i >= 24 && i < 28) continue;
+        if (expected < 0 || expected != status_byte(job, i)) begin
+          if (differ == 0) begin
+            first = $sformatf("byte %0d is %h, expected %0d", i, status_byte(job, i), expected);
+          end
+          differ++;
+        end
+      end
+      check(group, differ == 0, $sformatf(
+            "status record of %s: %0d bytes differ from the model, first %s",
+            job.describe(),
+            differ,
+            first
+            ));
+    end
+  endfunction
+
+  // Check every ended job, its place in the order and its error-log entry
+  task automatic check_pending(input bit check_log = 1);
+    logic [31:0] data;
+    if (hung) begin
+      pending.delete();
+      return;
+    end
+    foreach (pending[i]) begin
+      vol_tb_job job = pending[i];
+      if (job.status_addr[4:0] == 0) begin
+        bit in_order = status_seen < status_done_addr.size() &&
+            status_done_addr[status_seen] == job.status_addr;
+        check(group, in_order, $sformatf("tag %0d: status record out of order", job.tag));
+        status_seen++;
+        check_status(job, job.exp_code < 2);
+      end
+      if (job.exp_code == 0) check_llrs(job, 0);
+      else if (job.exp_code == 2 || job.exp_code == 3) check_llrs(job, 1);
+      else begin
+        int written = 0;
+        for (int b = 0; b < job.llr_area; b++) begin
+          if (write_count.exists(job.llr_addr + longint'(b))) written++;
+        end
+        check(group, written == 0, $sformatf(
+              "malformed tag %0d wrote %0d LLR bytes", job.tag, written));
+      end
+      if (check_log && job.exp_code != 0) begin
+        expect_elog(job.tag, job.exp_code, job.exp_field, job.exp_code == 1 ? 0 : job.err_addr);
+      end
+    end
+    if (check_log) begin
+      apb_read(RegElogStatus, data);
+      check(group, data[3:0] == 0, $sformatf("error log holds %0d unexpected entries", data[3:0]));
+    end
+    pending.delete();
+  endtask
+
+  task automatic expect_elog(input int tag, input int code, input int field,
+                             input longint unsigned addr);
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    apb_read(RegElogInfo, info);
+    apb_read(RegElogAddrLo, addr_lo);
+    apb_read(RegElogAddrHi, addr_hi);
+    check(group, info == {8'(field), 8'(code), 16'(tag)} && {addr_hi, addr_lo} == addr, $sformatf(
+          "error log head %h / %h, expected tag %0d code %0d field %0d address %h",
+          info,
+          {
+            addr_hi, addr_lo
+          },
+          tag,
+          code,
+          field,
+          addr
+          ));
+    apb_write(RegElogPop, 32'h0);
+  endtask
+
+  // Read and clear the interrupt causes, check that the expected ones are set
+  task automatic expect_irq(input logic [3:0] causes);
+    logic [31:0] data;
+    apb_read(RegIrqStatus, data);
+    check(group, data[3:0] == causes, $sformatf("IRQ_STATUS %h, expected %h", data[3:0], causes));
+    apb_write(RegIrqStatus, 32'hF);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register test
+  // ---------------------------------------------------------------------------
+
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [11:0] shadow[17] = '{
+        RegJobTag,
+        RegJobShape,
+        RegJobTrellis,
+        RegJobSize,
+        RegJobScale,
+        RegJobChLo,
+        RegJobChHi,
+        RegJobGrpLo,
+        RegJobGrpHi,
+        RegJobYLo,
+        RegJobYHi,
+        RegJobLaLo,
+        RegJobLaHi,
+        RegJobLlrLo,
+        RegJobLlrHi,
+        RegJobStatLo,
+        RegJobStatHi
+    };
+    logic [31:0] shadow_mask[17] = '{
+        32'h0000_FFFF,
+        32'h0033_3377,
+        32'h0000_1F1F,
+        32'h000F_0FFF,
+        32'h0000_00FF,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1
+    };
+    logic [11:0] unmapped[10] = '{
+        12'h03C,
+        12'h060,
+        12'h0FC,
+        12'h114,
+        12'h118,
+        12'h11C,
+        12'h154,
+        12'h200,
+        12'h800,
+        12'hFFC
+    };
+    vol_tb_job jobs[$];
+    logic [31:0] written[logic [11:0]];
+    group = "tb_regs";
+    $display("[%0d] register test", cycle);
+    reset_all();
+
+    // Check reset values
+    expect_reg(RegId, IdValue, "ID");
+    expect_reg(RegCtrl, 0, "CTRL");
+    expect_reg(RegStatus, 0, "STATUS");
+    expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
+    expect_reg(RegIrqEnable, 0, "IRQ_ENABLE");
+    expect_reg(RegPivotFloor, 0, "PIVOT_FLOOR");
+    expect_reg(RegN0Floor, 32'h100, "N0_FLOOR");
+    expect_reg(RegCovLoad, 32'h400, "COV_LOAD");
+    expect_reg(RegClipLevel, 32'h7FFF, "CLIP_LEVEL");
+    expect_reg(RegClipShift, 1, "CLIP_SHIFT");
+    expect_reg(RegElogStatus, 0, "ELOG_STATUS");
+    expect_reg(RegElogPop, 0, "ELOG_POP");
+    expect_reg(RegElogInfo, 0, "ELOG_INFO");
+    expect_reg(RegElogAddrLo, 0, "ELOG_ADDR_LO");
+    expect_reg(RegElogAddrHi, 0, "ELOG_ADDR_HI");
+    for (int i = 0; i < 8; i++) expect_reg(RegCntJobs + 12'(4 * i), 0, "counter");
+    foreach (shadow[i]) expect_reg(shadow[i], 0, "shadow register");
+    expect_reg(RegJobPush, 0, "JOB_PUSH");
+    check(group, irq === 1'b0, "irq_o asserted after reset");
+
+    // Check writable bits
+    $display("[%0d] register masks", cycle);
+    apb_write(RegCtrl, 32'hFFFF_FFFE);
+    expect_reg(RegCtrl, 0, "CTRL");
+    apb_write(RegIrqEnable, 32'hFFFF_FFFF);
+    expect_reg(RegIrqEnable, 32'hF, "IRQ_ENABLE");
+    apb_write(RegIrqEnable, 32'h0);
+    apb_write(RegPivotFloor, 32'hFFFF_FFFF);
+    expect_reg(RegPivotFloor, 32'hFFFF, "PIVOT_FLOOR");
+    apb_write(RegN0Floor, 32'hFFFF_FFFF);
+    expect_reg(RegN0Floor, 32'hFF_FFFF, "N0_FLOOR");
+    apb_write(RegCovLoad, 32'hFFFF_FFFF);
+    expect_reg(RegCovLoad, 32'hFFFF, "COV_LOAD");
+    apb_write(RegClipLevel, 32'hFFFF_FFFF);
+    expect_reg(RegClipLevel, 32'h7FFF, "CLIP_LEVEL");
+    apb_write(RegClipShift, 32'hFFFF_FFFF);
+    expect_reg(RegClipShift, 32'h7, "CLIP_SHIFT");
+    apb_write(RegPivotFloor, 32'h0);
+    expect_reg(RegPivotFloor, 32'h0, "PIVOT_FLOOR");
+    apb_write(RegClipShift, 32'h0);
+    expect_reg(RegClipShift, 32'h0, "CLIP_SHIFT");
+    foreach (shadow[i]) begin
+      written[shadow[i]] = gen.rng.next() & shadow_mask[i];
+      apb_write(shadow[i], written[shadow[i]] | ~shadow_mask[i]);
+      expect_reg(shadow[i], written[shadow[i]], "shadow register");
+    end
+
+    // Check the hardware minimums
+    $display("[%0d] hardware minimums", cycle);
+    apb_write(RegN0Floor, 32'h0);
+    expect_reg(RegN0Floor, 32'h1, "N0_FLOOR after writing 0");
+    apb_write(RegN0Floor, 32'h2);
+    expect_reg(RegN0Floor, 32'h2, "N0_FLOOR after writing 2");
+    apb_write(RegCovLoad, 32'h0);
+    expect_reg(RegCovLoad, 32'h10, "COV_LOAD after writing 0");
+    apb_write(RegCovLoad, 32'hF);
+    expect_reg(RegCovLoad, 32'h10, "COV_LOAD after writing 15");
+    apb_write(RegCovLoad, 32'h11);
+    expect_reg(RegCovLoad, 32'h11, "COV_LOAD after writing 17");
+
+    // Check byte strobes
+    $display("[%0d] byte strobes", cycle);
+    apb_write(RegN0Floor, 32'h0012_3456);
+    apb_write(RegN0Floor, 32'hFFAA_BBCC, 4'b0010);
+    expect_reg(RegN0Floor, 32'h0012_BB56, "N0_FLOOR after a byte-1 write");
+    apb_write(RegCovLoad, 32'h0000_0400);
+    apb_write(RegCovLoad, 32'h0000_0000, 4'b0001);
+    expect_reg(RegCovLoad, 32'h0400, "COV_LOAD after a byte-0 write of 0");
+    apb_write(RegCovLoad, 32'h0000_0000, 4'b0011);
+    expect_reg(RegCovLoad, 32'h0010, "COV_LOAD after a half-word write of 0");
+    apb_write(RegJobTag, 32'h1122_3344);
+    apb_write(RegJobTag, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(RegJobTag, 32'h0000_CC44, "JOB_TAG after a byte-1 write");
+    apb_write(RegJobSize, 32'h0, 4'b0000);
+    expect_reg(RegJobSize, written[RegJobSize], "JOB_SIZE after a write without strobes");
+
+    // Check unmapped offsets and read-only registers
+    $display("[%0d] unmapped offsets", cycle);
+    foreach (unmapped[i]) begin
+      apb_read(unmapped[i], data, 1);
+      check(group, data == 0, $sformatf("unmapped %h reads %h", unmapped[i], data));
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1);
+    end
+    apb_write(RegId, 32'h0);
+    expect_reg(RegId, IdValue, "ID after a write");
+    apb_write(RegStatus, 32'hFFFF_FFFF);
+    expect_reg(RegStatus, 0, "STATUS after a write");
+    apb_write(RegElogInfo, 32'hFFFF_FFFF);
+    expect_reg(RegElogInfo, 0, "ELOG_INFO after a write");
+    for (int i = 0; i < 8; i++) apb_write(RegCntJobs + 12'(4 * i), 32'hFFFF_FFFF);
+    expect_reg(RegCntJobs, 0, "CNT_JOBS after a write");
+    check(group, irq === 1'b0, "irq_o asserted without a cause");
+
+    // Fill the queue with malformed jobs, then one more
+    $display("[%0d] queue full and refused push", cycle);
+    set_globals(0, 'h100, 'h400, 'h7FFF, 1);
+    for (int i = 0; i < 17; i++) begin
+      vol_tb_job job = gen.random_exact(96);
+      gen.place(job);
+      job.shape = job.shape & ~32'h7;
+      job.decode();
+      submit(job, i == 16);
+      if (i < 16) jobs.push_back(job);
+      if (i == 0) expect_reg(RegStatus, 32'h0000_0101, "STATUS with one job queued");
+    end
+    expect_reg(RegStatus, 32'h0001_1001, "STATUS with 16 jobs queued");
+    expect_reg(RegIrqStatus, 32'h8, "IRQ_STATUS after a refused push");
+    check(group, irq === 1'b0, "irq_o asserted with the cause disabled");
+    apb_write(RegIrqEnable, 32'h8);
+    repeat (3) @(negedge clk);
+    check(group, irq === 1'b1, "irq_o not asserted for PUSH_REFUSED");
+    apb_write(RegIrqStatus, 32'h7);
+    expect_reg(RegIrqStatus, 32'h8, "IRQ_STATUS after clearing other bits");
+    apb_write(RegIrqStatus, 32'h8);
+    expect_reg(RegIrqStatus, 32'h0, "IRQ_STATUS after clearing PUSH_REFUSED");
+    repeat (3) @(negedge clk);
+    check(group, irq === 1'b0, "irq_o still asserted after the clear");
+
+    // Run the queue, overflowing the error log
+    $display("[%0d] 16 malformed jobs, error-log overflow", cycle);
+    apb_write(RegIrqEnable, 32'h0);
+    apb_write(RegCtrl, 32'h1);
+    wait_jobs();
+    for (int i = 0; i < 16; i++) begin
+      check(group, i < status_done_addr.size() && status_done_addr[i] == jobs[i].status_addr,
+            $sformatf("status record %0d out of order", i));
+      check_status(jobs[i], 1);
+    end
+    status_seen = 16;
+    expect_reg(RegCntJobs, 16, "CNT_JOBS");
+    expect_reg(RegCntErrors, 16, "CNT_ERRORS");
+    expect_reg(RegElogStatus, 32'h108, "ELOG_STATUS after overflow");
+    expect_reg(RegIrqStatus, 32'h7, "IRQ_STATUS after 16 malformed jobs");
+    expect_reg(RegStatus, 0, "STATUS after the queue ran dry");
+    for (int i = 0; i < 8; i++) expect_elog(jobs[i].tag, 1, 1, 0);
+    expect_reg(RegElogStatus, 32'h100, "ELOG_STATUS after 8 pops");
+    expect_reg(RegElogInfo, 0, "ELOG_INFO of the empty log");
+    apb_write(RegElogPop, 32'h0);
+    expect_reg(RegElogStatus, 32'h100, "ELOG_STATUS after a pop of the empty log");
+    apb_write(RegElogStatus, 32'h100);
+    expect_reg(RegElogStatus, 32'h0, "ELOG_STATUS after clearing OVERFLOW");
+    apb_write(RegCntJobs, 32'h0);
+    apb_write(RegCntErrors, 32'h1234);
+    expect_reg(RegCntJobs, 0, "CNT_JOBS after clearing");
+    expect_reg(RegCntErrors, 0, "CNT_ERRORS after clearing");
+    apb_write(RegIrqStatus, 32'hF);
+    pending.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random exact-mode jobs
+  // ---------------------------------------------------------------------------
+
+  task automatic run_batch(input int count, input int max_re);
+    for (int i = 0; i < count; i++) begin
+      vol_tb_job job = gen.random_exact(max_re);
+      gen.place(job);
+      gen.fill(job);
+      $display("[%0d] push %s", cycle, job.describe());
+      submit(job);
+    end
+    wait_jobs();
+    check_pending();
+  endtask
+
+  task automatic test_exact_random(input int count);
+    group = "tb_exact_random";
+    $display("[%0d] random exact-mode jobs", cycle);
+    set_mem_random(70, 40);
+    reset_all();
+    if (gen.rng.chance(50)) begin
+      set_globals(gen.rng.range(0, 300), gen.rng.range(0, 4096), gen.rng.range(0, 8192),
+                  gen.rng.range(12000, 32767), gen.rng.range(0, 3));
+    end
+    start_block();
+    for (int i = 0; i < count && !hung; i += 2) run_batch((count - i) >= 2 ? 2 : 1, 300);
+    if (!hung) expect_irq(4'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Back-to-back stream
+  // ---------------------------------------------------------------------------
+
+  task automatic test_stream(input int count);
+    group = "tb_stream";
+    $display("[%0d] back-to-back stream of %0d jobs, long memory latency", cycle, count);
+    set_mem_random(80, 120);
+    mem_cfg.latency_min = 90;
+    reset_all();
+    start_block();
+    run_batch(count, 200);
+    if (hung) return;
+    expect_reg(RegCntJobs, count, "CNT_JOBS");
+    expect_irq(4'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Malformed descriptors
+  // ---------------------------------------------------------------------------
+
+  // Break one field of a good job so that the given check fails
+  function automatic void break_field(vol_tb_job job, int field);
+    case (field)
+      1: job.shape = (job.shape & ~32'h7) | (gen.rng.chance(50) ? 0 : gen.rng.range(5, 7));
+      2:
+      job.shape = (job.shape & ~32'h70) |
+          ((gen.rng.chance(50) ? gen.rng.range(0, 1) : gen.rng.range(5, 7)) << 4);
+      3: job.shape = job.shape | 32'h3000;
+      4: job.shape = job.shape | 32'h3_0000;
+      5: begin
+        job.shape   = (job.shape & ~32'h3000) | 32'h1000;
+        job.trellis = 3 | (1 << 8);
+      end
+      6: begin
+        job.shape   = (job.shape & ~32'h3000) | 32'h1000;
+        job.trellis = 4 | (5 << 8);
+      end
+      7: job.size = (job.size & ~32'hFFF) | (gen.rng.chance(50) ? 13 : 3288);
+      8: job.size = (job.size & ~32'hF_0000) | (gen.rng.chance(50) ? 0 : 15 << 16);
+      9: job.scale = 0;
+      10: job.ch_addr += 4;
+      11: job.grp_addr += 8;
+      12: job.y_addr += 16;
+      13: begin
+        job.shape   = job.shape | (1 << 20);
+        job.la_addr = job.llr_addr + 1;
+      end
+      14: job.llr_addr += 2;
+      15: job.status_addr += 1;
+      16: begin
+        case (gen.rng.range(
+            0, 4
+        ))
+          0: job.tag = job.tag | 32'h0001_0000;
+          1: job.shape = job.shape | 32'h0000_0008;
+          2: job.trellis = job.trellis | 32'h0000_0080;
+          3: job.size = job.size | 32'h0000_1000;
+          default: job.scale = job.scale | 32'h0000_0100;
+        endcase
+      end
+      17: job.shape = (job.shape & ~32'h3077) | 32'h2023;
+      18: job.shape = (job.shape & ~32'h3077) | 32'h0043;
+      default: ;
+    endcase
+    job.decode();
+  endfunction
+
+  task automatic test_malformed(input int rounds);
+    group = "tb_malformed";
+    $display("[%0d] malformed descriptors between good jobs", cycle);
+    set_mem_random(70, 40);
+    reset_all();
+    start_block();
+    for (int round = 0; round < rounds; round++) begin
+      vol_tb_job first = gen.random_exact(96);
+      vol_tb_job bad = gen.random_exact(96);
+      vol_tb_job last = gen.random_exact(96);
+      int field = (round < 18) ? 1 + (round * 7 + gen.rng.range(0, 17)) % 18 : gen.rng.range(1, 18);
+      gen.place(first);
+      gen.fill(first);
+      gen.place(bad);
+      break_field(bad, field);
+      if (gen.rng.chance(25)) break_field(bad, gen.rng.range(1, 18));
+      gen.place(last);
+      gen.fill(last);
+      $display("[%0d] good tag %0d, malformed tag %0d (field %0d), good tag %0d", cycle, first.tag,
+               bad.tag, bad.check_field(), last.tag);
+      submit(first);
+      submit(bad);
+      submit(last);
+      wait_jobs();
+      if (hung) return;
+      check_pending();
+      expect_irq(4'h3);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bus errors
+  // ---------------------------------------------------------------------------
+
+  task automatic test_bus_error();
+    group = "tb_bus_error";
+    $display("[%0d] bus errors", cycle);
+    set_mem_random(70, 30);
+    reset_all();
+    start_block();
+    for (int round = 0; round < 4; round++) begin
+      vol_tb_job failing = gen.random_exact(300);
+      vol_tb_job next = gen.random_exact(300);
+      bit on_write = round[0];
+      failing.size = (failing.size & ~32'hF_0000) | (14 << 16);
+      failing.size = (failing.size & ~32'hFFF) | 24;
+      failing.decode();
+      gen.place(failing);
+      gen.fill(failing);
+      gen.place(next);
+      gen.fill(next);
+      disarm_errors();
+      if (on_write) begin
+        wr_err = '{
+            armed: 1,
+            lo: failing.llr_addr,
+            hi: failing.llr_addr + longint'(failing.llr_bytes()),
+            skip: gen.rng.range(0, 2),
+            resp: round[1] ? AxiRespDecerr : AxiRespSlverr,
+            default: 0
+        };
+        failing.write_error = 1;
+        $display("[%0d] %s with a write error, then tag %0d", cycle, failing.describe(), next.tag);
+      end else begin
+        rd_err = '{
+            armed: 1,
+            lo: failing.y_addr,
+            hi: failing.y_addr + longint'(failing.num_re() * failing.nr * 4),
+            skip: gen.rng.range(1, 3),
+            beat: 1,
+            resp: round[1] ? AxiRespDecerr : AxiRespSlverr,
+            default: 0
+        };
+        failing.read_error = 1;
+        $display("[%0d] %s with a read error, then tag %0d", cycle, failing.describe(), next.tag);
+      end
+      submit(failing);
+      submit(next);
+      failing.exp_code = on_write ? 3 : 2;
+      wait_jobs();
+      if (hung) return;
+      check(group, on_write ? wr_err.fired : rd_err.fired, "the bus error was never injected");
+      failing.err_addr = on_write ? wr_err.burst_addr : rd_err.burst_addr;
+      check_pending();
+      check(group, late_writes == 0, $sformatf(
+            "%0d LLR bytes written after the write error", late_writes));
+      late_writes = 0;
+      expect_irq(4'h3);
+    end
+    disarm_errors();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-job
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset();
+    vol_tb_job job;
+    logic [31:0] data;
+    bit err;
+    longint unsigned deadline;
+    group = "tb_reset";
+    $display("[%0d] reset with reads and a partial write burst outstanding", cycle);
+    set_mem_random(25, 60);
+    reset_all();
+    start_block();
+    job = gen.random_exact(300);
+    job.encode(2, 4, 3, 0, 1, 1, 96, 3);
+    job.scale = 16;
+    gen.place(job);
+    gen.fill(job);
+    submit(job);
+    deadline = cycle + job_bound(job);
+    while (!(reads_outstanding > 0 && write_beats_open > 0) && cycle < deadline) begin
+      @(posedge clk);
+    end
+    check(group, reads_outstanding > 0 && write_beats_open > 0,
+          "no cycle with reads outstanding and a write burst open");
+    $display("[%0d] reset with %0d read bursts outstanding, %0d write beats of an open burst",
+             cycle, reads_outstanding, write_beats_open);
+
+    // Assert reset between clock edges
+    #3;
+    rst_n   = 1'b0;
+    apb_req = '0;
+    repeat (4) @(negedge clk);
+    clear_bookkeeping();
+    reset_busy_cycles = 0;
+    rst_n = 1'b1;
+
+    // Access the block in the first cycle after reset
+    apb_access(0, RegId, '0, '0, data, err, 1);
+    check(group, data == IdValue && !err, $sformatf("first access after reset reads %h", data));
+    expect_reg(RegStatus, 0, "STATUS after reset");
+    expect_reg(RegCtrl, 0, "CTRL after reset");
+    expect_reg(RegCntJobs, 0, "CNT_JOBS after reset");
+    expect_reg(RegIrqStatus, 0, "IRQ_STATUS after reset");
+    expect_reg(RegJobTag, 0, "JOB_TAG after reset");
+    repeat (200) @(negedge clk);
+    check(group, status_done_addr.size() == 0, "a status record was written after the reset");
+
+    // Run a clean job
+    set_mem_random(70, 40);
+    start_block();
+    run_batch(1, 300);
+    if (!hung) expect_irq(4'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Job time depends on the shape alone
+  // ---------------------------------------------------------------------------
+
+  task automatic test_invariant();
+    vol_tb_job jobs[$];
+    longint unsigned hash[2];
+    int unsigned events[2];
+    int unsigned cycles[2][$];
+    group = "tb_invariant";
+    for (int i = 0; i < 3; i++) begin
+      vol_tb_job job = gen.random_exact(200);
+      gen.place(job);
+      jobs.push_back(job);
+    end
+    mem_cfg.seed = 64'(gen.rng.next());
+    set_mem_random(60, 30);
+    for (int run = 0; run < 2; run++) begin
+      $display("[%0d] same shapes and memory timing, data set %0d", cycle, run);
+      reset_all();
+      foreach (jobs[i]) gen.fill(jobs[i]);
+      start_block();
+      foreach (jobs[i]) submit(jobs[i]);
+      wait_jobs();
+      if (hung) return;
+      hash[run]   = trace_hash;
+      events[run] = trace_events;
+      check_pending();
+      foreach (jobs[i]) cycles[run].push_back(jobs[i].cycles);
+    end
+    check(group, hash[0] == hash[1] && events[0] == events[1], $sformatf(
+          "AXI handshake trace differs: %0d events %h, %0d events %h",
+          events[0],
+          hash[0],
+          events[1],
+          hash[1]
+          ));
+    foreach (jobs[i]) begin
+      check(group, cycles[0][i] == cycles[1][i] && cycles[0][i] != 0, $sformatf(
+            "tag %0d: CYCLES %0d and %0d", jobs[i].tag, cycles[0][i], cycles[1][i]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Throughput
+  // ---------------------------------------------------------------------------
+
+  // Push a stream of one shape and return the cycles from the first push to the last interrupt
+  task automatic run_stream(input int count, input int nt, input int nr, input int modulation,
+                            input int density, input bit apriori, input int nsc, input int nsym,
+                            output longint unsigned total, output longint unsigned single);
+    longint unsigned start;
+    vol_tb_job jobs[$];
+    for (int i = 0; i < count; i++) begin
+      vol_tb_job job = new();
+      job.encode(nt, nr, modulation, 0, density, apriori, nsc, nsym);
+      job.scale = gen.random_scale();
+      gen.place(job);
+      gen.fill(job);
+      jobs.push_back(job);
+    end
+    start = 0;
+    apb_write(RegIrqStatus, 32'hF);
+    foreach (jobs[i]) begin
+      submit(jobs[i]);
+      if (i == 0) start = cycle;
+    end
+    wait_jobs();
+    total  = hung ? 0 : irq_after_status - start;
+    single = 0;
+    check_pending();
+    if (count > 0) single = 64'(jobs[0].cycles);
+  endtask
+
+  task automatic test_throughput();
+    longint unsigned total;
+    longint unsigned single;
+    real per_re;
+    int res_nsym[3] = '{1, 2, 14};
+    group = "tb_throughput";
+    $display("[%0d] throughput with a fixed 100-cycle memory latency", cycle);
+    set_mem_fixed(100);
+    reset_all();
+    start_block();
+
+    // Measure the use-case-1 stream
+    run_stream(16, 2, 4, 3, 1, 1, 48, 12, total, single);
+    if (hung) return;
+    per_re = real'(total) / real'(16 * 48 * 12);
+    $display("use case 1, 16 jobs back to back: %0d cycles, %.3f cycles/RE (target 4.5)", total,
+             per_re);
+    check(group, per_re <= 4.5, $sformatf("use case 1 stream takes %.3f cycles/RE", per_re));
+
+    // Measure one job alone
+    run_stream(1, 2, 4, 3, 1, 1, 48, 12, total, single);
+    if (hung) return;
+    $display("use case 1, one job alone: %0d cycles to the interrupt, %.3f cycles/RE, CYCLES %0d",
+             total, real'(total) / 576.0, single);
+
+    // Sweep symbols and density
+    for (int d = 0; d < 3; d++) begin
+      foreach (res_nsym[i]) begin
+        run_stream(4, 2, 4, 3, d, 1, 96, res_nsym[i], total, single);
+        if (hung) return;
+        $display("2x4 256-QAM exact, NSC 96, NSYM %0d, one estimate per %0d: %.3f cycles/RE",
+                 res_nsym[i], 1 << d, real'(total) / real'(4 * 96 * res_nsym[i]));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  string test_list;
+  int job_count;
+
+  function automatic bit selected(string name);
+    string padded = {",", test_list, ","};
+    string key = {",", name, ","};
+    for (int i = 0; i + key.len() <= padded.len(); i++) begin
+      if (padded.substr(i, i + key.len() - 1) == key) return 1;
+    end
+    return 0;
+  endfunction
+
+  initial begin
+    // Give the asynchronous reset a falling edge, so that flops with a random start state see it
+    rst_n   = 1'b1;
+    apb_req = '0;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_list))
+      test_list = "regs,exact,stream,malformed,bus_error,reset,invariant";
+    // Take the simulator's own seed when no seed is given
+    if (!$value$plusargs("seed=%d", test_seed)) test_seed = $urandom % 100000;
+    if (!$value$plusargs("jobs=%d", job_count)) job_count = 6;
+    test_name = test_list;
+    gen = new(64'(test_seed));
+    mem_cfg.seed = 64'(test_seed);
+    $display("testbench: tests %s, seed %0d", test_list, test_seed);
+
+    if (selected("regs")) test_regs();
+    if (selected("exact")) test_exact_random(job_count);
+    if (selected("stream")) test_stream(4);
+    if (selected("malformed")) test_malformed(3);
+    if (selected("bus_error")) test_bus_error();
+    if (selected("reset")) test_reset();
+    if (selected("invariant")) test_invariant();
+    if (selected("throughput")) test_throughput();
+
+    group = "tb_bus_model";
+    check(group, protocol_errors == 0, $sformatf(
+          "%0d AXI protocol errors, first: %s", protocol_errors, protocol_first));
+    check(group, stray_writes == 0, $sformatf(
+          "%0d stray writes, first: %s", stray_writes, stray_first));
+    check(group, reset_busy_cycles == 0, $sformatf(
+          "%0d cycles with a valid, ready or interrupt not low in reset, first %s",
+          reset_busy_cycles,
+          reset_busy_first
+          ));
+    print_summary();
+    if (total_failed() != 0) $fatal(1, "testbench failed");
+    $finish;
+  end
+
+  // Stop a run that hangs outside every watchdog
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 5_000_000;
+    wait (cycle >= limit);
+    check("tb", 0, $sformatf("run stopped after %0d cycles", limit));
+    print_summary();
+    $fatal(1, "testbench hung");
+  end
+
+endmodule

@@ -1,0 +1,562 @@
+// Top-level testbench support
+
+package vol_tb_pkg;
+
+  import vol_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Reference model and memory image
+  // ---------------------------------------------------------------------------
+
+  import "DPI-C" function void vol_mem_clear();
+  import "DPI-C" function void vol_mem_wr(
+    input longint unsigned addr,
+    input byte unsigned data
+  );
+  import "DPI-C" function byte unsigned vol_mem_rd(input longint unsigned addr);
+  import "DPI-C" function void vol_exp_clear();
+  import "DPI-C" function int vol_exp_rd(input longint unsigned addr);
+  import "DPI-C" function int vol_model_job(
+    input int unsigned job_tag,
+    input int unsigned job_shape,
+    input int unsigned job_trellis,
+    input int unsigned job_size,
+    input int unsigned job_scale,
+    input longint unsigned ch_addr,
+    input longint unsigned grp_addr,
+    input longint unsigned y_addr,
+    input longint unsigned la_addr,
+    input longint unsigned llr_addr,
+    input longint unsigned status_addr,
+    input int unsigned pivot_floor,
+    input int unsigned n0_floor,
+    input int unsigned cov_load,
+    input int unsigned clip_level,
+    input int unsigned clip_shift,
+    input int unsigned rd_err_mask
+  );
+  import "DPI-C" function int vol_model_last_field();
+
+  // ---------------------------------------------------------------------------
+  // Check bookkeeping
+  // ---------------------------------------------------------------------------
+
+  string test_name = "tb";
+  int unsigned test_seed = 1;
+  longint unsigned cycle = 0;
+
+  int pass_count[string];
+  int fail_count[string];
+  string group_order[$];
+
+  function automatic void note_group(string group);
+    if (!pass_count.exists(group)) begin
+      pass_count[group] = 0;
+      fail_count[group] = 0;
+      group_order.push_back(group);
+    end
+  endfunction
+
+  function automatic void check(string group, bit ok, string what);
+    note_group(group);
+    if (ok) begin
+      pass_count[group]++;
+    end else begin
+      fail_count[group]++;
+      $display("FAIL %s: %s (test %s, seed %0d, cycle %0d)", group, what, test_name, test_seed,
+               cycle);
+    end
+  endfunction
+
+  function automatic int total_failed();
+    int n = 0;
+    foreach (group_order[i]) n += fail_count[group_order[i]];
+    return n;
+  endfunction
+
+  function automatic void print_summary();
+    int passed = 0;
+    int failed = 0;
+    foreach (group_order[i]) begin
+      $display("%s: %0d passed, %0d failed", group_order[i], pass_count[group_order[i]],
+               fail_count[group_order[i]]);
+      passed += pass_count[group_order[i]];
+      failed += fail_count[group_order[i]];
+    end
+    $display("tb summary: %0d passed, %0d failed", passed, failed);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+
+  // Use an explicit generator so that both simulators draw the same stream
+  class vol_tb_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+    endfunction
+
+    function automatic int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    // Uniform integer in lo..hi
+    function automatic int range(int lo, int hi);
+      if (hi <= lo) return lo;
+      return lo + int'(next() % (hi - lo + 1));
+    endfunction
+
+    function automatic bit chance(int percent);
+      return (next() % 100) < percent;
+    endfunction
+
+    function automatic real uniform();
+      return real'(next()) / 4294967296.0;
+    endfunction
+
+    // Approximate normal deviate, sum of twelve uniforms
+    function automatic real normal();
+      real sum = 0.0;
+      for (int i = 0; i < 12; i++) sum += uniform();
+      return sum - 6.0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Memory model control, shared with vol_tb_axi_mem
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit fixed;  // fixed latency, no backpressure
+    int unsigned fixed_latency;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned ready_percent;  // chance of each ready per cycle
+    int unsigned valid_percent;  // chance of presenting an R beat or B response
+    longint unsigned seed;
+  } vol_tb_mem_cfg_t;
+
+  typedef struct {
+    bit armed;
+    bit fired;
+    longint unsigned lo;  // target address range [lo, hi)
+    longint unsigned hi;
+    int unsigned skip;  // matching bursts to let pass first
+    int unsigned beat;  // read beat index, clamped to the burst length
+    logic [1:0] resp;
+    longint unsigned burst_addr;
+    longint unsigned fire_cycle;
+  } vol_tb_err_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned tag;
+    bit status;
+  } vol_tb_region_t;
+
+  vol_tb_mem_cfg_t mem_cfg = '{
+      fixed: 0,
+      fixed_latency: 100,
+      latency_min: 2,
+      latency_max: 40,
+      ready_percent: 70,
+      valid_percent: 80,
+      seed: 1
+  };
+  bit mem_reseed = 0;
+  vol_tb_err_t rd_err;
+  vol_tb_err_t wr_err;
+
+  // Write bookkeeping of the memory model
+  int unsigned write_count[longint unsigned];
+  vol_tb_region_t regions[$];
+  int unsigned stray_writes = 0;
+  string stray_first = "";
+  int unsigned late_writes = 0;
+  int unsigned protocol_errors = 0;
+  string protocol_first = "";
+
+  // Status record writes in completion order (B handshake)
+  longint unsigned status_done_addr[$];
+  longint unsigned status_done_cycle[$];
+
+  // Handshake trace
+  longint unsigned trace_hash = 0;
+  int unsigned trace_events = 0;
+  longint unsigned trace_base = 0;
+
+  // Live state for the reset test
+  int unsigned reads_outstanding = 0;
+  int unsigned write_beats_open = 0;
+  int unsigned write_bursts_open = 0;
+
+  function automatic void protocol_error(string what);
+    protocol_errors++;
+    if (protocol_first == "") protocol_first = what;
+    $display("AXI protocol error at cycle %0d: %s", cycle, what);
+  endfunction
+
+  // Fold one handshake into the trace, at its cycle since the last clear
+  function automatic void trace_add(int kind, longint unsigned value);
+    longint unsigned word = {8'(kind), 56'(cycle - trace_base)} ^ (value << 3);
+    trace_hash = (trace_hash ^ word) * 64'h0000_0100_0000_01B3;
+    trace_events++;
+  endfunction
+
+  function automatic void trace_clear();
+    trace_hash   = 64'hCBF2_9CE4_8422_2325;
+    trace_events = 0;
+    trace_base   = cycle;
+  endfunction
+
+  function automatic void disarm_errors();
+    rd_err = '{default: 0};
+    wr_err = '{default: 0};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+
+  class vol_tb_job;
+    // Register words as software writes them
+    int unsigned tag;
+    int unsigned shape;
+    int unsigned trellis;
+    int unsigned size;
+    int unsigned scale;
+    longint unsigned ch_addr;
+    longint unsigned grp_addr;
+    longint unsigned y_addr;
+    longint unsigned la_addr;
+    longint unsigned llr_addr;
+    longint unsigned status_addr;
+
+    // Decoded shape
+    int nt;
+    int nr;
+    int modulation;
+    int mode;
+    int density;
+    bit apriori;
+    bit purge;
+    int nsc;
+    int nsym;
+    int q;
+
+    // Expected outcome
+    int exp_code;
+    int exp_field;
+    int model_code;
+    int model_field;
+    bit read_error;
+    bit write_error;
+    longint unsigned err_addr;
+
+    int llr_area;  // bytes of the LLR area as placed
+
+    // Result
+    int unsigned cycles;
+    longint unsigned end_cycle;
+
+    function int num_re();
+      return nsc * nsym;
+    endfunction
+
+    function int num_est();
+      return nsc >> density;
+    endfunction
+
+    function int num_groups();
+      return (nsc + GroupSc - 1) / GroupSc;
+    endfunction
+
+    function int llr_bytes();
+      return num_re() * nt * q;
+    endfunction
+
+    function int entry_bytes();
+      return (nr * nt <= 8) ? 32 : 64;
+    endfunction
+
+    function void decode();
+      nt = shape & 7;
+      nr = (shape >> 4) & 7;
+      modulation = (shape >> 8) & 3;
+      mode = (shape >> 12) & 3;
+      density = (shape >> 16) & 3;
+      apriori = shape[20];
+      purge = shape[21];
+      nsc = size & 'hFFF;
+      nsym = (size >> 16) & 'hF;
+      q = 2 * (modulation + 1);
+    endfunction
+
+    function void encode(int nt_value, int nr_value, int mod_value, int mode_value,
+                         int density_value, bit apriori_value, int nsc_value, int nsym_value);
+      shape = (nt_value & 7) | ((nr_value & 7) << 4) | ((mod_value & 3) << 8) |
+          ((mode_value & 3) << 12) | ((density_value & 3) << 16) | (int'(apriori_value) << 20);
+      size = (nsc_value & 'hFFF) | ((nsym_value & 'hF) << 16);
+      decode();
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "tag %0d Nt %0d Nr %0d mod %0d mode %0d density %0d apriori %0d NSC %0d NSYM %0d scale %0d",
+          tag,
+          nt,
+          nr,
+          modulation,
+          mode,
+          density,
+          apriori,
+          nsc,
+          nsym,
+          scale
+      );
+    endfunction
+
+    // Descriptor checks in their numbered order; the first failing one is reported
+    function int check_field();
+      int m;
+      bit reserved;
+      m = 1 << q;
+      if (nt < 1 || nt > 4) return 1;
+      if (nr < 2 || nr > 4) return 2;
+      if (mode == 3) return 3;
+      if (density == 3) return 4;
+      if (mode == 1) begin
+        int u = trellis & 'h1F;
+        int p = (trellis >> 8) & 'h1F;
+        if (u == 0 || (u & (u - 1)) != 0 || u > m) return 5;
+        if (p == 0 || u * p > 16) return 6;
+      end
+      if (nsc == 0 || nsc > 3276 || nsc % 12 != 0) return 7;
+      if (nsym < 1 || nsym > 14) return 8;
+      if ((scale & 'hFF) == 0) return 9;
+      if (ch_addr[4:0] != 0) return 10;
+      if (grp_addr[4:0] != 0) return 11;
+      if (y_addr[4:0] != 0) return 12;
+      if (apriori && la_addr[4:0] != 0) return 13;
+      if (llr_addr[4:0] != 0) return 14;
+      if (status_addr[4:0] != 0) return 15;
+      reserved = (tag >> 16) != 0 || (shape & ~32'h0033_3377) != 0 ||
+          (trellis & ~32'h0000_1F1F) != 0 || (size & ~32'h000F_0FFF) != 0 ||
+          (scale & ~32'h0000_00FF) != 0;
+      if (reserved) return 16;
+      if (nt > nr) return 17;
+      if (mode == 0 && nt > 2) return 18;
+      return 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Constellation, TS 38.211 section 5.1
+  // ---------------------------------------------------------------------------
+
+  // Odd amplitude of one axis; axis bit j is b(2j) on I and b(2j+1) on Q
+  function automatic int pam_amplitude(int axis_bits, int bits_per_axis);
+    int t = 1;
+    for (int j = bits_per_axis - 1; j >= 1; j--) begin
+      t = (1 << (bits_per_axis - j)) - (axis_bits[j] ? -t : t);
+    end
+    return axis_bits[0] ? -t : t;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job generator
+  // ---------------------------------------------------------------------------
+
+  class vol_tb_gen;
+    vol_tb_rng rng;
+    longint unsigned next_addr;
+    int unsigned next_tag;
+
+    function new(longint unsigned seed);
+      rng = new(seed);
+      next_addr = 64'h0000_0001_2000_0000;
+      next_tag = 1;
+    endfunction
+
+    // Take a 32-byte aligned area, with a random gap so that areas fall anywhere in a 4 KB page
+    function automatic longint unsigned alloc(int bytes);
+      longint unsigned base;
+      next_addr += 32 * rng.range(0, 40);
+      base = next_addr;
+      next_addr += 64'(unsigned'((bytes + 31) / 32 * 32));
+      return base;
+    endfunction
+
+    function automatic void put16(longint unsigned addr, int value);
+      vol_mem_wr(addr, 8'(value));
+      vol_mem_wr(addr + 1, 8'(value >> 8));
+    endfunction
+
+    function automatic int sat16(real value);
+      int v = int'(value);
+      if (v > 32767) return 32767;
+      if (v < -32768) return -32768;
+      return v;
+    endfunction
+
+    // Random exact-mode shape
+    function automatic vol_tb_job random_exact(int max_re);
+      vol_tb_job job = new();
+      int nsc_choices[6] = '{12, 24, 48, 60, 96, 108};
+      int nsym_choices[3] = '{1, 2, 14};
+      int nt_value;
+      int nr_value;
+      int nsc_value;
+      int nsym_value;
+      nt_value = rng.range(1, 2);
+      nr_value = rng.range(2, 4);
+      do begin
+        nsc_value  = nsc_choices[rng.range(0, 5)];
+        nsym_value = nsym_choices[rng.range(0, 2)];
+      end while (nsc_value * nsym_value > max_re);
+      job.encode(nt_value, nr_value, rng.range(0, 3), 0, rng.range(0, 2), rng.chance(50), nsc_value,
+                 nsym_value);
+      job.scale = random_scale();
+      return job;
+    endfunction
+
+    function automatic int unsigned random_scale();
+      int unsigned choices[6] = '{16, 8, 32, 4, 24, 64};
+      if (rng.chance(20)) return rng.range(1, 255);
+      return choices[rng.range(0, 5)];
+    endfunction
+
+    // Give the job its tag and memory areas
+    function automatic void place(vol_tb_job job);
+      job.tag = next_tag;
+      next_tag = (next_tag + 1) & 'hFFFF;
+      job.ch_addr = alloc(job.num_est() * job.entry_bytes());
+      job.grp_addr = alloc(job.num_groups() * 64);
+      job.y_addr = alloc(job.num_re() * job.nr * 4);
+      job.la_addr = job.apriori ? alloc(job.llr_bytes()) : 64'h0;
+      job.llr_area = job.llr_bytes();
+      job.llr_addr = alloc(job.llr_area);
+      job.status_addr = alloc(32);
+    endfunction
+
+    // Write channel entries, group records, samples and a priori LLRs
+    function automatic void fill(vol_tb_job job);
+      int bits_axis = job.q / 2;
+      real cq = 1.0 / $sqrt(2.0 * real'((1 << job.q) - 1) / 3.0);
+      real h_rms = real'(rng.range(300, 3000));
+      real snr_db = real'(rng.range(0, 12)) + 6.0 * real'(job.modulation);
+      real sigma2 = real'(job.nt) * h_rms * h_rms / $pow(10.0, snr_db / 10.0);
+      real h_re[][4][4];
+      real h_im[][4][4];
+      int exp_ch[];
+      int exp_cov[];
+      int exp_sym[][14];
+
+      h_re = new[job.num_est()];
+      h_im = new[job.num_est()];
+      exp_ch = new[job.num_groups()];
+      exp_cov = new[job.num_groups()];
+      exp_sym = new[job.num_groups()];
+
+      // Draw channel entries
+      for (int e = 0; e < job.num_est(); e++) begin
+        longint unsigned base = job.ch_addr + longint'(e * job.entry_bytes());
+        for (int l = 0; l < job.nt; l++) begin
+          for (int r = 0; r < job.nr; r++) begin
+            int offset = (l * job.nr + r) * 4;
+            h_re[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
+            h_im[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
+            put16(base + 64'(offset), int'(h_re[e][r][l]));
+            put16(base + 64'(offset + 2), int'(h_im[e][r][l]));
+          end
+        end
+      end
+
+      // Write group records with exponents and covariance
+      for (int g = 0; g < job.num_groups(); g++) begin
+        longint unsigned base = job.grp_addr + longint'(g * 64);
+        real r_mant;
+        exp_ch[g]  = rng.range(0, 2);
+        exp_cov[g] = 0;
+        while (exp_cov[g] < 15 && sigma2 * $pow(
+            2.0, real'(2 * exp_ch[g] - exp_cov[g])
+        ) >= 65000.0)
+        exp_cov[g]++;
+        if (exp_cov[g] < 15 && rng.chance(30)) exp_cov[g]++;
+        r_mant = sigma2 * $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g]));
+        for (int r = 0; r < 4; r++) begin
+          int diag = int'(r_mant * (0.9 + 0.2 * rng.uniform()));
+          if (diag > 65535) diag = 65535;
+          put16(base + longint'(2 * r), (r < job.nr) ? diag : rng.range(0, 65535));
+        end
+        for (int i = 0; i < 6; i++) begin
+          put16(base + 8 + longint'(4 * i), rng.range(-200, 200));
+          put16(base + 10 + longint'(4 * i), rng.range(-200, 200));
+        end
+        vol_mem_wr(base + 32, 8'(exp_ch[g] | (exp_cov[g] << 4)));
+        for (int s = 0; s < 14; s++) begin
+          exp_sym[g][s] = exp_ch[g] + rng.range(-1, 1);
+          if (exp_sym[g][s] < 0) exp_sym[g][s] = 0;
+          if (s >= job.nsym) exp_sym[g][s] = rng.range(0, 15);
+        end
+        for (int i = 0; i < 7; i++) begin
+          vol_mem_wr(base + 33 + longint'(i), 8'(exp_sym[g][2*i] | (exp_sym[g][2*i+1] << 4)));
+        end
+      end
+
+      // Draw symbols, samples and a priori LLRs
+      for (int s = 0; s < job.nsym; s++) begin
+        for (int k = 0; k < job.nsc; k++) begin
+          int e = k >> job.density;
+          int g = k / GroupSc;
+          int re = s * job.nsc + k;
+          real x_re[4];
+          real x_im[4];
+          real gain = $pow(2.0, real'(exp_ch[g] - exp_sym[g][s]));
+          for (int l = 0; l < job.nt; l++) begin
+            int label = rng.range(0, (1 << job.q) - 1);
+            int bits_i = 0;
+            int bits_q = 0;
+            for (int j = 0; j < bits_axis; j++) begin
+              bits_i[j] = label[job.q-1-2*j];
+              bits_q[j] = label[job.q-2-2*j];
+            end
+            x_re[l] = cq * real'(pam_amplitude(bits_i, bits_axis));
+            x_im[l] = cq * real'(pam_amplitude(bits_q, bits_axis));
+            if (job.apriori) begin
+              longint unsigned la = job.la_addr + longint'(re * job.nt * job.q + l * job.q);
+              for (int b = 0; b < job.q; b++) begin
+                int strength = rng.chance(20) ? 0 : rng.range(0, 90);
+                int value = (label[job.q-1-b] ? -strength : strength) + rng.range(-20, 20);
+                if (rng.chance(5)) value = -value;
+                if (value > 127) value = 127;
+                if (value < -127) value = -127;
+                vol_mem_wr(la + longint'(b), 8'(value));
+              end
+            end
+          end
+          for (int r = 0; r < job.nr; r++) begin
+            real y_re = 0.7071 * $sqrt(sigma2) * rng.normal();
+            real y_im = 0.7071 * $sqrt(sigma2) * rng.normal();
+            int offset = (re * job.nr + r) * 4;
+            longint unsigned addr = job.y_addr + 64'(offset);
+            for (int l = 0; l < job.nt; l++) begin
+              y_re += h_re[e][r][l] * x_re[l] - h_im[e][r][l] * x_im[l];
+              y_im += h_re[e][r][l] * x_im[l] + h_im[e][r][l] * x_re[l];
+            end
+            put16(addr, sat16(y_re * gain));
+            put16(addr + 2, sat16(y_im * gain));
+          end
+        end
+      end
+    endfunction
+  endclass
+
+endpackage
