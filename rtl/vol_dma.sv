@@ -127,6 +127,17 @@ module vol_dma
       .done_addr_o (done_addr)
   );
 
+  // Hold the response readies low until the first cycle out of reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Drive the bus with one ID, full beats and INCR bursts
   always_comb begin
     axi_req_o          = '0;
@@ -139,13 +150,13 @@ module vol_dma
     axi_req_o.w_data   = w_data;
     axi_req_o.w_strb   = w_strb;
     axi_req_o.w_last   = w_last;
-    axi_req_o.b_ready  = b_ready;
+    axi_req_o.b_ready  = b_ready && active_q;
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.ar_addr  = ar_addr;
     axi_req_o.ar_len   = ar_len;
     axi_req_o.ar_size  = AxiSizeBeat;
     axi_req_o.ar_burst = AxiBurstIncr;
-    axi_req_o.r_ready  = r_ready;
+    axi_req_o.r_ready  = r_ready && active_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -248,6 +259,11 @@ module vol_dma
   assign evt_o = evt_q[evt_read_q];
 
 `ifndef SYNTHESIS
+  // Expect no response in the first cycle out of reset, while the readies are held low
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !active_q |-> !axi_rsp_i.r_valid && !axi_rsp_i.b_valid)
+  else $error("vol_dma: response in the first cycle out of reset");
+
   // Hold AXI valid and payload until ready
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ar_valid && !axi_rsp_i.ar_ready |=> ar_valid && $stable(

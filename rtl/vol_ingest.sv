@@ -285,7 +285,7 @@ module vol_ingest
   assign entry_bytes = wide_entry ? {ch_i.data, ch_low_q} : {{DataW{1'b0}}, ch_i.data};
 
   // Take the first half of a wide entry, pass the last through
-  assign ch_ready_o = est_ready_slot && (!(wide_entry && ch_second_q) || est_ready_i);
+  assign ch_ready_o = est_ready_slot && ((wide_entry && !ch_second_q) || est_ready_i);
   assign est_valid_o = est_ready_slot && ch_valid_i && (!wide_entry || ch_second_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

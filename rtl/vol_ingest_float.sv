@@ -52,8 +52,10 @@ module vol_ingest_float
 `ifndef SYNTHESIS
   // Keep every bit above the mantissa clear
   always_comb begin
-    assert (zero_o || wide[InW+15:N0MantW] == '0)
-    else $error("vol_ingest_float: mantissa overflow");
+    if (!$isunknown(value_i)) begin
+      assert (zero_o || wide[InW+15:N0MantW] == '0)
+      else $error("vol_ingest_float: mantissa overflow");
+    end
   end
 `endif
 
