@@ -152,7 +152,7 @@ module vol_chol
     in_meta.rm = rm;
     in_meta.load = load;
     in_meta.pivot_floor = grp_q.pivot_floor;
-    in_meta.poisoned = grp_q.poisoned;
+    in_meta.poisoned = grp_q.poisoned || gram_i.poisoned;
   end
 
   vol_chol_ring #(

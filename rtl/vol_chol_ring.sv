@@ -13,7 +13,10 @@ module vol_chol_ring
     input logic rst_ni,
     input logic in_valid_i,
     output logic in_ready_o,
+    // The poisoned flag of the estimate rides in the context instead
+    // verilator lint_off UNUSEDSIGNAL
     input vol_gram_t gram_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [2:0] in_nt_i,
     input vol_mode_e in_mode_i,
     input logic [GW-1:0] in_load_i,

@@ -211,6 +211,7 @@ module vol_gram_prep
   logic slot_half_q;
   logic [EstIdxW-1:0] slot_est_q;
   logic slot_last_q;
+  logic slot_poisoned_q;
   logic [OutPtrW:0] used_q;
   logic out_fire;
 
@@ -248,6 +249,7 @@ module vol_gram_prep
       slot_half_q <= est_i.half;
       slot_est_q <= est_i.est;
       slot_last_q <= est_i.last;
+      slot_poisoned_q <= est_i.poisoned;
     end
   end
 
@@ -319,6 +321,7 @@ module vol_gram_prep
   logic pair_half_q;
   logic [EstIdxW-1:0] pair_est_q;
   logic pair_grp_last_q;
+  logic pair_poisoned_q;
   logic pair_start;
 
   // Pairs start once column 0 is scaled and may run into the next slot,
@@ -347,6 +350,7 @@ module vol_gram_prep
       pair_half_q <= slot_half_q;
       pair_est_q <= slot_est_q;
       pair_grp_last_q <= slot_last_q;
+      pair_poisoned_q <= slot_poisoned_q;
     end
   end
 
@@ -368,6 +372,7 @@ module vol_gram_prep
   logic asm_half_q;
   logic [EstIdxW-1:0] asm_est_q;
   logic asm_last_q;
+  logic asm_poisoned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -395,10 +400,11 @@ module vol_gram_prep
   // Snapshot the scaled channel with the last pair
   always_ff @(posedge clk_i) begin
     if (pair_busy_q && pair_idx_q == pair_last_q) begin
-      asm_hs_q   <= hs_q;
+      asm_hs_q <= hs_q;
       asm_half_q <= pair_half_q;
-      asm_est_q  <= pair_est_q;
+      asm_est_q <= pair_est_q;
       asm_last_q <= pair_grp_last_q;
+      asm_poisoned_q <= pair_poisoned_q;
     end
   end
 
@@ -520,6 +526,7 @@ module vol_gram_prep
       out_mem_q[out_wr_q].half <= asm_half_q;
       out_mem_q[out_wr_q].est <= asm_est_q;
       out_mem_q[out_wr_q].last <= asm_last_q;
+      out_mem_q[out_wr_q].poisoned <= asm_poisoned_q;
       out_mem_q[out_wr_q].hs <= asm_hs_q;
       out_mem_q[out_wr_q].g_diag <= asm_diag_d;
       out_mem_q[out_wr_q].g_off <= asm_off_d;

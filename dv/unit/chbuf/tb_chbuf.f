@@ -1,0 +1,4 @@
+rtl/vol_pkg.sv
+rtl/vol_ram_sp.sv
+rtl/vol_chbuf.sv
+dv/unit/chbuf/tb_chbuf.sv
