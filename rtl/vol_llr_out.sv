@@ -455,10 +455,14 @@ module vol_llr_out
   else $error("vol_llr_out: RE started without its a priori record");
 
   // Every pass of an RE carries the same token
+  vol_re_tok_t open_tok_q;
+  always_ff @(posedge clk_i) begin
+    if (opening) begin
+      open_tok_q <= final_ctx_i.tok;
+    end
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   final_valid_i && open_q |-> final_ctx_i.tok == $past(
-      final_ctx_i.tok
-  ))
+                   final_valid_i && open_q |-> final_ctx_i.tok == open_tok_q)
   else $error("vol_llr_out: passes of two REs interleaved");
 
   // Exactly one set of bytes per layer, all layers before the RE leaves

@@ -48,8 +48,17 @@ module vol_llr_pack
   assign base_ptr = rec_i.first_chunk ? rec_i.offset : cur_ptr_q;
   assign end_ptr  = EndW'(base_ptr) + EndW'(rec_i.count);
 
+  // Clear the bytes past the RE's count, which the assembly leaves undefined
+  logic [BeatBytes-1:0][7:0] rec_data;
+
   always_comb begin
-    window = (8 * WindowBytes)'(rec_i.data) << (8 * base_ptr);
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      rec_data[b] = (b < 32'(rec_i.count)) ? rec_i.data[b] : 8'h00;
+    end
+  end
+
+  always_comb begin
+    window = (8 * WindowBytes)'(rec_data) << (8 * base_ptr);
     window_strb = ((WindowBytes'(1) << rec_i.count) - WindowBytes'(1)) << base_ptr;
     low_data = window[BeatBytes-1:0];
     low_strb = window_strb[BeatBytes-1:0];
