@@ -41,11 +41,17 @@ module tb;
       .rsp_o (axi_rsp)
   );
 
-  // Check idle outputs during reset
+  // Check idle outputs during reset, from the second edge on, because a flop
+  // that starts with its reset value already low sees no falling edge and only
+  // resets at the first clock edge in simulation
   int unsigned reset_busy_cycles = 0;
   string reset_busy_first = "";
+  int unsigned reset_age = 0;
   always @(posedge clk) begin
-    if (!rst_n && (axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
+    reset_age <= rst_n ? 0 : reset_age + 1;
+  end
+  always @(posedge clk) begin
+    if (!rst_n && reset_age > 0 && (axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
                    axi_req.w_valid !== 1'b0 || axi_req.b_ready !== 1'b0 ||
                    axi_req.r_ready !== 1'b0 || apb_rsp.pready !== 1'b0 || irq !== 1'b0)) begin
       if (reset_busy_cycles == 0) begin
