@@ -18,7 +18,8 @@ module vol_gram_mf
     output vol_re_mf_t re_o
 );
 
-  localparam int unsigned Slots = 2;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned MfProdW = HsW + SampleW;
   localparam int unsigned SumW = MfProdW + 3;
   localparam int unsigned ShiftedW = SumW + 7;
@@ -55,9 +56,9 @@ module vol_gram_mf
   logic [Slots-1:0] full_q;
   logic [Slots-1:0] issued_q;
   logic [Slots-1:0] done_q;
-  logic wr_q;
-  logic rd_q;
-  logic cp_q;
+  logic [SlotW-1:0] wr_q;
+  logic [SlotW-1:0] rd_q;
+  logic [SlotW-1:0] cp_q;
   logic re_fire;
   logic out_fire;
 
@@ -81,30 +82,34 @@ module vol_gram_mf
   logic start;
   logic issue;
   logic [LayerW-1:0] layer;
+  logic [LayerW-1:0] last_layer;
   vol_re_est_t cur;
 
   assign start = !eng_busy_q && full_q[cp_q] && !issued_q[cp_q];
   assign issue = eng_busy_q || start;
   assign layer = eng_busy_q ? eng_layer_q : '0;
-  assign cur   = slot_q[cp_q];
+  assign cur = slot_q[cp_q];
+
+  // Run only the layers of the job
+  assign last_layer = LayerW'(cur.re.tok.job.nt - 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_busy_q <= 1'b0;
       eng_layer_q <= '0;
-      cp_q <= 1'b0;
+      cp_q <= '0;
     end else if (issue) begin
-      eng_busy_q  <= (layer != LayerW'(MaxLayers - 1));
+      eng_busy_q  <= (layer != last_layer);
       eng_layer_q <= layer + 1'b1;
-      if (layer == LayerW'(MaxLayers - 1)) begin
-        cp_q <= ~cp_q;
+      if (layer == last_layer) begin
+        cp_q <= cp_q + 1'b1;
       end
     end
   end
 
   // Multiply conj(Hs) by y
   logic mul_valid_q;
-  logic mul_slot_q;
+  logic [SlotW-1:0] mul_slot_q;
   logic [LayerW-1:0] mul_layer_q;
   logic signed [N0ExpW-1:0] mul_exp_q;
   logic signed [MaxAnt-1:0][3:0][MfProdW-1:0] mul_prod_q;
@@ -143,7 +148,7 @@ module vol_gram_mf
 
   // Sum over the antennas
   logic sum_valid_q;
-  logic sum_slot_q;
+  logic [SlotW-1:0] sum_slot_q;
   logic [LayerW-1:0] sum_layer_q;
   logic signed [N0ExpW-1:0] sum_exp_q;
   logic signed [SumW-1:0] sum_re_q;
@@ -175,8 +180,11 @@ module vol_gram_mf
     end
   end
 
-  // Scale by 4^-e and store
+  // Scale by 4^-e and store, clearing the layers a job does not use
   always_ff @(posedge clk_i) begin
+    if (re_fire) begin
+      b_q[wr_q] <= '0;
+    end
     if (sum_valid_q) begin
       b_q[sum_slot_q][sum_layer_q][0] <= mf_round(sum_re_q, sum_exp_q);
       b_q[sum_slot_q][sum_layer_q][1] <= mf_round(sum_im_q, sum_exp_q);
@@ -192,24 +200,24 @@ module vol_gram_mf
       full_q <= '0;
       issued_q <= '0;
       done_q <= '0;
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
+      wr_q <= '0;
+      rd_q <= '0;
     end else begin
       if (re_fire) begin
         full_q[wr_q] <= 1'b1;
         issued_q[wr_q] <= 1'b0;
-        wr_q <= ~wr_q;
+        wr_q <= wr_q + 1'b1;
       end
       if (start) begin
         issued_q[cp_q] <= 1'b1;
       end
-      if (sum_valid_q && sum_layer_q == LayerW'(MaxLayers - 1)) begin
+      if (sum_valid_q && sum_layer_q == LayerW'(slot_q[sum_slot_q].re.tok.job.nt - 3'd1)) begin
         done_q[sum_slot_q] <= 1'b1;
       end
       if (out_fire) begin
         full_q[rd_q] <= 1'b0;
         done_q[rd_q] <= 1'b0;
-        rd_q <= ~rd_q;
+        rd_q <= rd_q + 1'b1;
       end
     end
   end
