@@ -17,6 +17,7 @@ FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv)
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--x-initial-edge \
 	-O2 -j $(JOBS) -CFLAGS -O1
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab clean \

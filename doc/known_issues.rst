@@ -53,6 +53,17 @@ Failing tests
        same arithmetic, so the RTL matches it bit for bit. A Newton step after
        the table would remove the error.
 
+   * - ``review_cases``
+     - The directed case R2-1 of the design review (two-layer QPSK, gain 0.5
+       on the sliced layer, a prior of 20 on it, noise pulling the sample from
+       1.5 to 0.9) gives an extrinsic LLR of -16 on the bits of the reference
+       layer, where exact max-log gives +4. The decision-feedback slice ignores
+       the prior of the sliced layer, so the reference hypothesis that agrees
+       with the prior pays the full prior cost. The model and the RTL agree
+       bit for bit, because both follow the specified rule. The fix is a slice
+       against thresholds from the lower envelope of the quadratic term plus
+       the level costs of each axis.
+
 Weaknesses
 ----------
 

@@ -1,9 +1,9 @@
 # Test list and recipes, included by the Makefile
 
 MODEL_BUILD := $(BUILD)/model
-UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol,$(t)_sim $(t)_verilator) chol_accuracy
-TOP_TESTS :=
-ALL_TESTS := reg_header test_model python_checks $(UNIT_TESTS) $(TOP_TESTS)
+UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,$(t)_sim $(t)_verilator) chol_accuracy
+TOP_TESTS := tb_top_sim tb_top_random tb_top_verilator tb_throughput
+ALL_TESTS := reg_header test_model python_checks review_cases $(UNIT_TESTS) $(TOP_TESTS)
 
 # Run one test command into its log and record the exit status
 #   $(call run_test,NAME,COMMAND)
@@ -27,6 +27,9 @@ test-model: $(LOGS)/expected.txt
 
 test-python: $(LOGS)/expected.txt
 	$(call run_test,python_checks,VOL_BUILD=$(abspath $(MODEL_BUILD)) $(PYTHON) dv/python/run_all.py)
+	$(call run_test,review_cases,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) \
+		$(abspath $(MODEL_BUILD))/libvol_model.so && VOL_BUILD=$(abspath $(MODEL_BUILD)) \
+		$(PYTHON) dv/python/check_review.py)
 
 # Unit and top-level testbenches in the simulator and in Verilator
 #   $(call bench,NAME,FILELIST,TOP,CSOURCES,OPTIONS,PLUSARGS)
@@ -49,11 +52,31 @@ $(eval $(call bench,tb_dma,dv/unit/dma/tb_dma.f,tb_dma,,))
 $(eval $(call bench,tb_lanes,dv/unit/lanes/tb_lanes.f,tb_lanes,$(MODEL_DPI_C),))
 $(eval $(call bench,tb_lanes64,dv/unit/lanes/tb_lanes.f,tb_lanes,$(MODEL_DPI_C),-GLayout=1))
 $(eval $(call bench,tb_chol,dv/unit/chol/tb_chol.f,tb_chol,$(CHOL_C),,+groups=60 +seed=$(SEED) +dump=$(CHOL_DUMP)))
+$(eval $(call bench,tb_chbuf,dv/unit/chbuf/tb_chbuf.f,tb_chbuf,,))
 
 # Accuracy of the factors against double precision, from the Verilator run's dump
 t-chol-accuracy: t-tb_chol-verilator
 	$(call run_test,chol_accuracy,$(PYTHON) dv/unit/chol/check_factors.py $(CHOL_DUMP))
 
-test-units: $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol,t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
+test-units: $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
 
-test-top: $(LOGS)/expected.txt
+# Top-level testbench: every test but throughput in the simulator, from a
+# random start state, and in Verilator; throughput alone in the simulator
+TOP_F := dv/tb/tb.f
+TOP_VL := $(BUILD)/tb_top_vl
+
+t-tb-top-sim: $(LOGS)/expected.txt
+	$(call run_test,tb_top_sim,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED)))
+
+t-tb-top-random: $(LOGS)/expected.txt
+	$(call run_test,tb_top_random,$(call sim_run_random,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),vol_top,+seed=$(SEED)))
+
+t-tb-top-verilator: $(LOGS)/expected.txt
+	$(call run_test,tb_top_verilator,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) lib \
+		&& $(VERILATOR_SIM) --timescale 1ns/1ps -f $(TOP_F) $(abspath $(MODEL_BUILD))/libvol_model.a -LDFLAGS -lm \
+		--top-module tb --Mdir $(TOP_VL) -o tb && $(TOP_VL)/tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2)
+
+t-tb-throughput: $(LOGS)/expected.txt
+	$(call run_test,tb_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=throughput))
+
+test-top: t-tb-top-sim t-tb-top-random t-tb-top-verilator t-tb-throughput

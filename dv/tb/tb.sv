@@ -1120,10 +1120,9 @@ module tb;
   endfunction
 
   initial begin
-    // Give the asynchronous reset a falling edge, so that flops with a random start state see it
-    rst_n   = 1'b1;
+    // Start in reset, so that the memory model ignores the design's random start state
+    rst_n   = 1'b0;
     apb_req = '0;
-    #1 rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_list))
       test_list = "regs,exact,stream,malformed,bus_error,reset,invariant";
     // Take the simulator's own seed when no seed is given
