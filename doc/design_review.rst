@@ -24,15 +24,16 @@ as "planned" does not exist yet, and its finding is open until it runs.
        unconstrained estimate is 13.64 and the b6 LLR favours level 13.
      - A per-level bias cost ``mcq2 ((L-1)^2 - a^2)`` enters the cost tables,
        and the decision-feedback target is scaled by ``kappa``.
-     - ``test_model`` outer-point case per modulation; top-level outer-point
-       test planned.
+     - ``test_model`` outer-point case per modulation and ``check_demod``
+       (single-layer signs against py3gpp and NumPy), both in ``make test``.
+       A top-level outer-point test is planned.
    * - DR-2
      - high
      - Factors scaled by ``2^-e`` with an unscaled matched filter collapse the
        decisions inward when ``N0 = 1/16``.
      - The matched filter is scaled by ``4^-e``, so targets and metrics are in
        lane units.
-     - Random jobs with N0 swept over eight powers of four (planned).
+     - A top-level sweep of N0 over eight powers of four is planned.
    * - DR-3
      - medium
      - Linear-mode metrics in LLR units are scaled again by ``K_out``.
@@ -51,14 +52,19 @@ as "planned" does not exist yet, and its finding is open until it runs.
        beats corrupt the next job.
      - ``rst_ni`` is also the reset of both bus interfaces, and the memory must
        be reset with the block.
-     - Top-level reset test (planned).
+     - ``tb_reset`` in ``tb_top_sim``, ``tb_top_random`` and
+       ``tb_top_verilator``: reset with read bursts and a write burst open,
+       memory reset too, an APB access in the first cycle, then a bit-exact
+       job.
    * - DR-6
      - high
      - After a bus error the job stops issuing, detection waits for samples
        that never come, and the queue stops.
      - Remaining records are delivered zero-filled and poisoned, writes are
        dropped, and the job ends at its normal time with its code.
-     - ``tb_dma`` error cases; top-level bus error test (planned).
+     - ``tb_dma`` error cases and ``tb_bus_error`` (SLVERR and DECERR on a
+       sample read and an LLR write, next job bit-exact). The error on the
+       next job's channel read and the equal ``CYCLES`` are planned.
    * - DR-7
      - high
      - Job-end state looked up by chbuf half is overwritten by the next-but-one
@@ -66,27 +72,31 @@ as "planned" does not exist yet, and its finding is open until it runs.
        preparation.
      - A job sequence number on every command and an in-order job-end FIFO as
        deep as the queue. A malformed job takes no group.
-     - Top-level stream and malformed tests (planned).
+     - ``tb_stream`` (four jobs with 90 to 120 cycles of latency, every
+       status record) and ``tb_malformed`` (good, malformed and good in a row,
+       codes, error log and order). The timing comparison with a good-good
+       stream is planned.
    * - DR-8
      - high
      - A drain at every group boundary costs 5.33 cycles per RE at one symbol.
      - No drain between groups. Every item carries its job fields, and a half is
        released after its last read.
-     - Throughput test at NSYM 1, 2 and 14 (planned).
+     - ``tb_throughput`` prints cycles per RE at NSYM 1, 2 and 14.
    * - DR-9
      - high
      - Preparation at 8 cycles per estimate caps a density-1, one-symbol job at
        8 cycles per RE.
      - Preparation takes one estimate (both orderings) per 4 cycles at
        ``NT <= 2``.
-     - Throughput test at densities 1, 2 and 4 (planned).
+     - ``tb_throughput`` prints cycles per RE at densities 1, 2 and 4.
    * - DR-10
      - high
      - The 4.5 cycles/RE target measured over a stream hides the head and tail
        of a single job (about 4.76 cycles/RE alone).
      - Not adopted as the definition. The target is measured over 16
        back-to-back jobs, and the single-job time is reported beside it.
-     - Use-case-1 throughput test (planned).
+     - ``tb_throughput``: 16 back-to-back use-case-1 jobs against 4.5
+       cycles/RE, and one job alone, reported beside it.
    * - DR-11
      - medium
      - An LLR unit taking 16 candidates per cycle needs 64 cycles per RE at
@@ -102,7 +112,7 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - medium
      - ``N0_FLOOR = 0`` with a zero covariance gives ``N0 = 0`` and no scale.
      - ``N0_FLOOR`` and ``COV_LOAD`` have hardware minimums above zero.
-     - Top-level register test writes 0 to both (planned).
+     - ``tb_regs`` writes 0 to both and reads the minimums back.
    * - R2-1
      - high
      - Two-layer exact mode with a strong prior on the sliced layer: the slice
@@ -110,7 +120,8 @@ as "planned" does not exist yet, and its finding is open until it runs.
        max-log favours +1 by 8.0.
      - Not fixed. The slice ignores the prior of the sliced layer, as
        specified. Listed in ``doc/known_issues.rst``.
-     - Directed case against the double-precision detector (planned).
+     - ``review_cases`` (``dv/python/check_review.py``) runs the case on the
+       model, which the RTL matches bit for bit, against exhaustive max-log.
    * - R2-2
      - high
      - With a zero covariance the whitening gain undoes the N0 clamp, so LLRs
