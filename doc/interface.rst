@@ -501,6 +501,11 @@ not stop a job that has already left the queue.
      - ``QUEUE_FULL``
      - 16 jobs are waiting, so a push is refused.
 
+A job leaves the queue when the block takes it into its job register, which
+happens at once while ``ENABLE`` is set and the register is free.
+``QUEUE_COUNT`` leaves that job out and ``BUSY`` counts it, so with
+``ENABLE`` set up to 16 jobs can wait behind the one held in the register.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
