@@ -1,6 +1,7 @@
 # Test list and recipes, included by the Makefile
 
 MODEL_BUILD := $(BUILD)/model
+comma := ,
 UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,$(t)_sim $(t)_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_top_verilator tb_throughput
 ALL_TESTS := reg_header test_model python_checks review_cases $(UNIT_TESTS) $(TOP_TESTS)
@@ -18,8 +19,7 @@ $(LOGS)/expected.txt:
 
 # Register header matches the package
 test-header: $(LOGS)/expected.txt
-	$(call run_test,reg_header,$(PYTHON) scripts/gen_reg_header.py $(BUILD)/vol_regs.h \
-		&& diff sw/vol_regs.h $(BUILD)/vol_regs.h && echo "reg_header: 1 passed, 0 failed")
+	$(call run_test,reg_header,$(PYTHON) scripts/gen_reg_header.py $(BUILD)/vol_regs.h && diff sw/vol_regs.h $(BUILD)/vol_regs.h && echo reg_header: 1 passed$(comma) 0 failed)
 
 # Reference model
 test-model: $(LOGS)/expected.txt
