@@ -1,0 +1,26 @@
+# Synthesis commands, included by the Makefile after tools.mk
+
+include syn/platform.mk
+
+SYNTH ?= gatesyn
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_SDC ?= syn/vol.sdc
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_PATHS ?= 20
+
+# Lines of the log that the console shows
+SYNTH_SHOW := '^(synth:|ERROR|Note: \[FLOW-04[0-2]|cells |registers |area |worst slack)'
+
+# Synthesize one top into its own folder with the RAM macros selected, keep
+# the whole log there and fail when the synthesis fails
+#   $(call synth_run,TOP,FILELIST,OUTDIR)
+synth_run = { mkdir -p $(3) && \
+	( $(SYNTH) $(SYNTH_SCRIPT) top=$(1) flist=$(2) out=$(3) sdc=$(SYNTH_SDC) \
+		threads=$(SYNTH_THREADS) paths=$(SYNTH_PATHS) defines=VOL_RAM_MACROS \
+		libs="$(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)" \
+		lefs="$(TECH_LEF) $(CELL_LEFS) $(ADDITIONAL_LEFS)" \
+		dont_use="$(DONT_USE_CELLS)"; echo $$? > $(3)/exit ) 2>&1 | \
+	tee $(3)/synth.log | grep -E $(SYNTH_SHOW); \
+	test "$$(cat $(3)/exit)" = 0; }
+
+synth_version = $(SYNTH) --version
