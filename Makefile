@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F := rtl/vol.f
 LAYOUT_F := rtl/vol_layout.f
@@ -20,7 +21,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign u
 	--x-initial-edge \
 	-O2 -j $(JOBS) -CFLAGS -O1
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean \
+.PHONY: all lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top
 
 all: lint test elab
@@ -56,6 +57,24 @@ elab:
 	$(call elab_run,vol_top,$(RTL_F))
 	@echo "elab: layout build"
 	$(call elab_run,vol_top_layout,$(LAYOUT_F))
+
+# ---------------------------------------------------------------------------
+# Synthesis at the slow corner, outside the per-landing checks
+# ---------------------------------------------------------------------------
+
+SYNTH_UNITS := vol_csr vol_mon vol_seq vol_dma vol_ingest vol_gram vol_chol \
+	vol_chbuf vol_mf vol_llr vol_sweep vol_trellis
+
+synth:
+	@echo "synth: full build"
+	$(call synth_run,vol_top,$(RTL_F),$(BUILD)/synth/vol_top)
+
+synth-layout:
+	@echo "synth: layout build"
+	$(call synth_run,vol_top_layout,$(LAYOUT_F),$(BUILD)/synth/vol_top_layout)
+
+synth-units:
+	$(foreach unit,$(SYNTH_UNITS),$(call synth_run,$(unit),$(RTL_F),$(BUILD)/synth/$(unit)) &&) true
 
 # ---------------------------------------------------------------------------
 # Tests
