@@ -21,10 +21,17 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign u
 	--x-initial-edge \
 	-O2 -j $(JOBS) -CFLAGS -O1
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
+.PHONY: all check-tools lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top
 
 all: lint test elab
+
+# Every tool that the checks call must be on the path
+check-tools:
+	@for tool in $(VERILATOR) slang verible-verilog-format gcc $(PYTHON) $(SIM) $(SYNTH); do \
+		command -v $$tool >/dev/null || { echo "check-tools: missing $$tool"; exit 1; }; \
+		echo "check-tools: $$tool found"; \
+	done
 
 # ---------------------------------------------------------------------------
 # Lint: Verilator and slang on each shipped build, Verible format
