@@ -480,6 +480,74 @@ static void test_events(void)
   check(live_ok, "other layer keeps its LLRs");
 }
 
+/* Slice thresholds */
+
+static void test_slice(void)
+{
+  static const int64_t no_prior[VOL_MAX_LEVELS] = {0};
+  int mid_ok = 1;
+  int min_ok = 1;
+  int mod;
+  int n;
+  int j;
+
+  printf("slice thresholds\n");
+  srand(3);
+  for (mod = 0; mod < 4; mod++) {
+    int levels = vol_levels(mod);
+    int64_t th[VOL_MAX_LEVELS];
+    int64_t wc;
+
+    /* Check the midpoints without a priori input */
+    for (wc = 1; wc < ((int64_t)1 << 34); wc = wc * 3 + 1) {
+      int64_t yc;
+      int kc;
+      vol_isq((uint64_t)wc, 10, &yc, &kc);
+      vol_slice_axis(mod, vol_rnd(yc * yc, 16), kc, no_prior, th);
+      for (j = 1; j < levels; j++) {
+        if (th[j] != (int64_t)(2 * j - levels) * 1024) {
+          mid_ok = 0;
+        }
+      }
+    }
+
+    /* Compare the level taken with the least cost in double precision */
+    for (n = 0; n < 20000; n++) {
+      int64_t prior[VOL_MAX_LEVELS];
+      int64_t yc;
+      int kc;
+      double w;
+      double best = 1e300;
+      double taken;
+      int64_t z;
+      int level;
+
+      wc = 1 + (int64_t)rand() % (1 << (rand() % 20 + 1));
+      vol_isq((uint64_t)wc, 10, &yc, &kc);
+      w = 1.0 / ldexp((double)vol_rnd(yc * yc, 16), -16 - 2 * kc);
+      for (j = 0; j < VOL_MAX_LEVELS; j++) {
+        prior[j] = rand() % 3 ? (int64_t)(rand() % (1 << (rand() % 16 + 1))) : 0;
+      }
+      vol_slice_axis(mod, vol_rnd(yc * yc, 16), kc, prior, th);
+      z = (int64_t)(rand() % (2 * levels * 1024 + 1)) - levels * 1024;
+      level = vol_slice_level(mod, th, z);
+      for (j = 0; j < levels; j++) {
+        double e = 2 * j - (levels - 1) - z / 1024.0;
+        double cost = w * e * e + prior[j] / 16.0;
+        best = cost < best ? cost : best;
+      }
+      taken = w * pow(2 * level - (levels - 1) - z / 1024.0, 2) + prior[level] / 16.0;
+
+      /* Allow the rounding of Q_j and of the 1/k factors, about 2^-10 in z */
+      if (taken > best + w * 4.0 * levels / 1024.0 + 1.0 / 16) {
+        min_ok = 0;
+      }
+    }
+  }
+  check(mid_ok, "thresholds without a priori input are the midpoints");
+  check(min_ok, "slice takes the least cost over the sliced layer");
+}
+
 /* Fixed-point path against the double path */
 
 static double gauss(void)
@@ -576,10 +644,9 @@ static void test_float_agreement(void)
       }
       snprintf(what, sizeof(what), "mod %d NT=%d a priori %d: %ld of %ld LLRs off by more than 2", mod & 3, nt,
                prior, far, total);
-      /* Allow 10% with a priori input at NT = 2, because the slice ignores the sliced layer's prior: where z
-         lies within its fixed-point error of a level boundary the two paths slice differently, and the LLR
-         jumps by that layer's prior cost */
-      check(far * (prior && nt == 2 ? 10 : 100) <= total, what);
+      /* Allow 4% with a priori input at NT = 2, because a prior can pull the best path of a bit far from y,
+         where the rounding of the scaled channel (S11.7) moves the metric by more than an LLR unit */
+      check(far * (prior && nt == 2 ? 25 : 100) <= total, what);
       printf("  mod %d NT=%d a priori %d: %ld of %ld LLRs off the double path by more than 2\n", mod & 3, nt, prior,
              far, total);
     }
@@ -593,6 +660,7 @@ int main(void)
   test_outer_points();
   test_descriptor();
   test_events();
+  test_slice();
   test_float_agreement();
   printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

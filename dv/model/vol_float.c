@@ -54,18 +54,6 @@ static double sqr_abs(cd_t x)
   return x.re * x.re + x.im * x.im;
 }
 
-static double slice(double z, int levels)
-{
-  double a = 2.0 * floor(z / 2.0) + 1.0;
-  if (a > levels - 1) {
-    a = levels - 1;
-  }
-  if (a < -(levels - 1)) {
-    a = -(levels - 1);
-  }
-  return a;
-}
-
 /* Axis cost in D units: bias plus the a priori term of the axis bits */
 static double axis_cost(int mod, double cq2, int level, int axis, int apriori_en, const int8_t *la_layer,
                         int llr_scale)
@@ -85,6 +73,22 @@ static double axis_cost(int mod, double cq2, int level, int axis, int apriori_en
     }
   }
   return cost;
+}
+
+/* Least depth-2 cost of one axis over every level of the sliced layer, r the residual target of the axis */
+static double slice_min(int mod, double cq2, double l22, double r, double n0, int axis, int apriori_en,
+                        const int8_t *la_layer, int llr_scale)
+{
+  int levels = vol_levels(mod);
+  double best = INFINITY;
+  int j;
+
+  for (j = 0; j < levels; j++) {
+    double e = l22 * (2 * j - (levels - 1)) - r;
+    double cost = e * e / n0 + axis_cost(mod, cq2, j, axis, apriori_en, la_layer, llr_scale);
+    best = cost < best ? cost : best;
+  }
+  return best;
 }
 
 /* Factor of one ordering in double precision, from the last depth up */
@@ -157,7 +161,6 @@ int vol_float_re(int nt, int nr, int mod, const double *h_re, const double *h_im
     cd_t lf[4][4];
     cd_t c[4];
     double min_bit[8][2];
-    double kappa = 1.0;
     int ref = layers[t][0];
     int other = nt > 1 ? layers[t][1] : 0;
     const int8_t *la_ref = la ? la + ref * q : 0;
@@ -176,12 +179,6 @@ int vol_float_re(int nt, int nr, int mod, const double *h_re, const double *h_im
       }
       c[k] = fscale(acc, 1.0 / lf[k][k].re);
     }
-    if (nt == 2) {
-      double l22sq = lf[1][1].re * lf[1][1].re;
-      double w = l22sq - n0 * cq2;
-      kappa = w * 16.0 <= l22sq ? 16.0 : l22sq / w;
-      kappa = kappa < 1.0 ? 1.0 : kappa;
-    }
 
     /* Sweep the reference layer */
     for (bit = 0; bit < q; bit++) {
@@ -198,14 +195,11 @@ int vol_float_re(int nt, int nr, int mod, const double *h_re, const double *h_im
         unsigned bits_q = vol_level_bits(mod, j_q);
         int i;
 
+        /* Take the exact minimum over the other layer */
         if (nt == 2) {
-          cd_t z = fscale(fsub(c[1], fmul(lf[1][0], s)), kappa / lf[1][1].re);
-          double a2_i = slice(z.re, levels);
-          double a2_q = slice(z.im, levels);
-          cd_t s2 = cd(a2_i, a2_q);
-          metric += sqr_abs(fsub(fadd(fmul(lf[1][0], s), fmul(lf[1][1], s2)), c[1])) / n0 +
-                    axis_cost(mod, cq2, (int)(a2_i + levels - 1) / 2, 0, apriori_en, la_other, llr_scale) +
-                    axis_cost(mod, cq2, (int)(a2_q + levels - 1) / 2, 1, apriori_en, la_other, llr_scale);
+          cd_t r2 = fsub(c[1], fmul(lf[1][0], s));
+          metric += slice_min(mod, cq2, lf[1][1].re, r2.re, n0, 0, apriori_en, la_other, llr_scale) +
+                    slice_min(mod, cq2, lf[1][1].re, r2.im, n0, 1, apriori_en, la_other, llr_scale);
         }
         for (i = 0; i < n; i++) {
           int bi = (bits_i >> (n - 1 - i)) & 1;

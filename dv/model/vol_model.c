@@ -323,8 +323,13 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
         vol_costs(job.nt, job.mod, &gc, job.apriori_en, la, &costs);
         for (t = 0; t < f->norders; t++) {
           vol_target_t tgt;
+          vol_slice_t slice;
+          memset(&slice, 0, sizeof(slice));
+          if (job.nt == 2) {
+            vol_slice_thresholds(job.mod, &f->ord[t], &costs, &slice);
+          }
           vol_mf_solve(&f->ord[t], job.mode, job.nt, job.mod, b, &tgt);
-          vol_sweep_metrics(job.nt, job.mod, &f->ord[t], &tgt, &costs, metric[f->ord[t].layer[0]]);
+          vol_sweep_metrics(job.nt, job.mod, &f->ord[t], &tgt, &costs, &slice, metric[f->ord[t].layer[0]]);
         }
         vol_llr_re(job.nt, job.mod, (const int64_t(*)[VOL_GRID])metric, &gc, job.apriori_en, la, clipped,
                    (int)clip_shift, f->erased, out);

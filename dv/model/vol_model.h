@@ -96,6 +96,8 @@ typedef struct {
   int ie[VOL_MAX_LAYERS];                       /* inverse pivot exponent */
   int64_t kappa;                                /* exact mode, NT = 2, U5.11 */
   vol_cplx_t dfe;                               /* exact mode, NT = 2, S12.10 */
+  int64_t winv_m;                               /* exact mode, NT = 2, 1/w of the sliced layer, U1.16 */
+  int winv_e;                                   /* exponent of winv_m */
 } vol_order_t;
 
 /* Factors of every ordering of one estimate, with the layer pivots */
@@ -120,8 +122,14 @@ typedef struct {
 
 /* Cost tables of one RE, U16.4 */
 typedef struct {
-  int64_t cost[VOL_MAX_LAYERS][2][VOL_MAX_LEVELS]; /* [layer][axis I = 0, Q = 1][level] */
+  int64_t cost[VOL_MAX_LAYERS][2][VOL_MAX_LEVELS];  /* [layer][axis I = 0, Q = 1][level] */
+  int64_t prior[VOL_MAX_LAYERS][2][VOL_MAX_LEVELS]; /* a priori part of cost, 0 without a priori input */
 } vol_costs_t;
+
+/* Slice thresholds of one exact-mode ordering, S16.10 */
+typedef struct {
+  int64_t t[2][VOL_MAX_LEVELS]; /* [axis][j], T_j at j = 1 .. L-1, index 0 unused */
+} vol_slice_t;
 
 /* ---------------------------------------------------------------- */
 /* Memory image and expected image                                    */
@@ -215,9 +223,16 @@ void vol_costs(int nt, int mod, const vol_grp_const_t *gc, int apriori_en, const
 /* One lane evaluation, ltab from the depth's diagonal entry */
 int64_t vol_lane(int64_t parent, vol_cplx_t part, vol_cplx_t c, int64_t l_diag, int a_i, int a_q, int64_t cost_i,
                  int64_t cost_q);
-/* Exact-mode grid metrics of one ordering (index 16 jI + jQ, unused entries saturated) */
+/* Slice thresholds of one exact-mode ordering at NT = 2, from winv and the sliced layer's a priori costs */
+void vol_slice_thresholds(int mod, const vol_order_t *ord, const vol_costs_t *costs, vol_slice_t *out);
+/* Slice thresholds of one axis from prior[L] and winv, T_j in th[j] for j = 1 .. L-1 */
+void vol_slice_axis(int mod, int64_t winv_m, int winv_e, const int64_t prior[VOL_MAX_LEVELS],
+                    int64_t th[VOL_MAX_LEVELS]);
+/* Level index that the slice takes for z, the count of thresholds T_j <= z */
+int vol_slice_level(int mod, const int64_t th[VOL_MAX_LEVELS], int64_t z);
+/* Exact-mode grid metrics of one ordering (index 16 jI + jQ, unused entries saturated), slice unused at NT = 1 */
 void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target_t *tgt, const vol_costs_t *costs,
-                       int64_t metric[VOL_GRID]);
+                       const vol_slice_t *slice, int64_t metric[VOL_GRID]);
 /* LLR bytes of one layer from its reference ordering's grid metrics */
 void vol_llr_layer(int mod, const int64_t metric[VOL_GRID], int64_t kout, int apriori_en, const int8_t *la_layer,
                    int clipped, int clip_shift, int erased, int8_t *out);

@@ -207,12 +207,76 @@ void vol_dpi_costs(int nt, int mod, int mant, int exp, int llr_scale, int aprior
   }
 }
 
-void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long *dfe, const int *layer,
-                           const long long *c, const long long *z0, const long long *cost, long long *metric)
+void vol_dpi_winv(int mode, int nt, int mod, int mant, int exp, const long long *g, long long *winv)
+{
+  vol_cplx_t gc_in[VOL_MAX_LAYERS][VOL_MAX_LAYERS];
+  vol_grp_const_t gc;
+  vol_factor_t f;
+  int t;
+
+  unpack_g(g, gc_in);
+  make_const(mant, exp, mod, 16, &gc);
+  vol_chol(gc_in, mode, nt, mod, &gc, 0, &f);
+  for (t = 0; t < VOL_MAX_ORDERS; t++) {
+    winv[t * 2] = f.ord[t].winv_m;
+    winv[t * 2 + 1] = f.ord[t].winv_e;
+  }
+}
+
+void vol_dpi_costs_prior(int nt, int mod, int mant, int exp, int llr_scale, int apriori_en, const int *la,
+                         long long *cost, long long *prior)
+{
+  vol_grp_const_t gc;
+  vol_costs_t costs;
+  int8_t la_bytes[32];
+  int i;
+  int axis;
+  int j;
+
+  make_const(mant, exp, mod, llr_scale, &gc);
+  for (i = 0; i < 32; i++) {
+    la_bytes[i] = (int8_t)la[i];
+  }
+  vol_costs(nt, mod, &gc, apriori_en, la_bytes, &costs);
+  for (i = 0; i < VOL_MAX_LAYERS; i++) {
+    for (axis = 0; axis < 2; axis++) {
+      for (j = 0; j < VOL_MAX_LEVELS; j++) {
+        cost[(i * 2 + axis) * 16 + j] = costs.cost[i][axis][j];
+        prior[(i * 2 + axis) * 16 + j] = costs.prior[i][axis][j];
+      }
+    }
+  }
+}
+
+void vol_dpi_slice_thresholds(int mod, const long long *prior, const long long *winv, long long *th)
+{
+  int t;
+  int axis;
+  int j;
+
+  for (t = 0; t < 2; t++) {
+    for (axis = 0; axis < 2; axis++) {
+      int64_t p[VOL_MAX_LEVELS];
+      int64_t out[VOL_MAX_LEVELS];
+      for (j = 0; j < VOL_MAX_LEVELS; j++) {
+        p[j] = prior[((1 - t) * 2 + axis) * 16 + j];
+      }
+      vol_slice_axis(mod, winv[t * 2], (int)winv[t * 2 + 1], p, out);
+      for (j = 1; j < VOL_MAX_LEVELS; j++) {
+        th[(t * 2 + axis) * 15 + j - 1] = out[j];
+      }
+    }
+  }
+}
+
+void vol_dpi_sweep_metrics_slice(int nt, int mod, const long long *l, const long long *dfe, const int *layer,
+                                 const long long *c, const long long *z0, const long long *cost, const long long *th,
+                                 long long *metric)
 {
   vol_order_t o;
   vol_target_t tgt;
   vol_costs_t costs;
+  vol_slice_t slice;
   int64_t m[VOL_GRID];
   long long inv[12];
   int i;
@@ -224,6 +288,8 @@ void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long 
   o.dfe.re = dfe[0];
   o.dfe.im = dfe[1];
   memset(&tgt, 0, sizeof(tgt));
+  memset(&costs, 0, sizeof(costs));
+  memset(&slice, 0, sizeof(slice));
   for (i = 0; i < VOL_MAX_LAYERS; i++) {
     tgt.c[i].re = c[i * 2];
     tgt.c[i].im = c[i * 2 + 1];
@@ -233,12 +299,36 @@ void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long 
       }
     }
   }
+  for (axis = 0; axis < 2; axis++) {
+    for (j = 1; j < VOL_MAX_LEVELS; j++) {
+      slice.t[axis][j] = th[axis * 15 + j - 1];
+    }
+  }
   tgt.z0.re = z0[0];
   tgt.z0.im = z0[1];
-  vol_sweep_metrics(nt, mod, &o, &tgt, &costs, m);
+  vol_sweep_metrics(nt, mod, &o, &tgt, &costs, &slice, m);
   for (i = 0; i < VOL_GRID; i++) {
     metric[i] = m[i];
   }
+}
+
+void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long *dfe, const int *layer,
+                           const long long *c, const long long *z0, const long long *cost, long long *metric)
+{
+  static const int64_t no_prior[VOL_MAX_LEVELS] = {0};
+  int64_t mid[VOL_MAX_LEVELS];
+  long long th[30];
+  int axis;
+  int j;
+
+  /* Take the midpoints, as without a priori input */
+  vol_slice_axis(mod, 65536, 0, no_prior, mid);
+  for (axis = 0; axis < 2; axis++) {
+    for (j = 1; j < VOL_MAX_LEVELS; j++) {
+      th[axis * 15 + j - 1] = mid[j];
+    }
+  }
+  vol_dpi_sweep_metrics_slice(nt, mod, l, dfe, layer, c, z0, cost, th, metric);
 }
 
 void vol_dpi_llr_layer(int mod, const long long *metric, long long kout, int apriori_en, const int *la, int clipped,

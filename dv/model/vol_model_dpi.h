@@ -34,7 +34,20 @@ void vol_dpi_mf_solve(int mode, int nt, int mod, const long long *l, const long 
                       const int *layer, const long long *b, long long *c, long long *sh, int *ah, long long *z0);
 /* A priori bytes la[32] (NT*q used) to cost[4][2][16] ([layer][axis][level], U16.4) */
 void vol_dpi_costs(int nt, int mod, int mant, int exp, int llr_scale, int apriori_en, const int *la, long long *cost);
-/* One ordering (l[4][4][2], dfe[2], layer[4]), c[4][2], z0[2] and cost[4][2][16] to metric[256] (16 jI + jQ) */
+/* g[4][4][2] (upper half used) to winv[4][2] ([order]: winv_m, winv_e), 0 outside exact mode at NT = 2 */
+void vol_dpi_winv(int mode, int nt, int mod, int mant, int exp, const long long *g, long long *winv);
+/* As vol_dpi_costs, with the a priori part of every entry in prior[4][2][16] */
+void vol_dpi_costs_prior(int nt, int mod, int mant, int exp, int llr_scale, int apriori_en, const int *la,
+                         long long *cost, long long *prior);
+/* prior[4][2][16] and winv[2][2] of the orderings (0,1) and (1,0) to th[2][2][15] ([order][axis][j - 1], S16.10),
+   entries j >= L read 2^25 - 1 */
+void vol_dpi_slice_thresholds(int mod, const long long *prior, const long long *winv, long long *th);
+/* One ordering (l[4][4][2], dfe[2], layer[4]), c[4][2], z0[2], cost[4][2][16] and its thresholds th[2][15]
+   ([axis][j - 1]) to metric[256] (16 jI + jQ) */
+void vol_dpi_sweep_metrics_slice(int nt, int mod, const long long *l, const long long *dfe, const int *layer,
+                                 const long long *c, const long long *z0, const long long *cost, const long long *th,
+                                 long long *metric);
+/* As vol_dpi_sweep_metrics_slice with the thresholds of APRIORI_EN = 0 (the midpoints between levels) */
 void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long *dfe, const int *layer,
                            const long long *c, const long long *z0, const long long *cost, long long *metric);
 /* metric[256] of a reference ordering to llr[8] of its layer (q used) */

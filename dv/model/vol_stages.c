@@ -246,6 +246,9 @@ static void dfe_consts(vol_order_t *o, int64_t load)
 {
   int64_t d2 = o->d[1];
   int64_t w = d2 - load;
+  int64_t wc = w > (d2 >> 4) ? w : d2 >> 4;
+  int64_t yc;
+  int kc;
   int64_t v_re;
   int64_t v_im;
 
@@ -262,6 +265,13 @@ static void dfe_consts(vol_order_t *o, int64_t load)
     kappa = kappa < 2048 ? 2048 : kappa;
     o->kappa = kappa > 32768 ? 32768 : kappa;
   }
+
+  /* Keep 1/w for the slice thresholds */
+  wc = wc > 1 ? wc : 1;
+  vol_isq((uint64_t)wc, 10, &yc, &kc);
+  o->winv_m = vol_rnd(yc * yc, 16);
+  o->winv_e = kc;
+
   v_re = vol_rnd(o->l[1][0].re * o->im[1], 16 + o->ie[1]);
   v_im = vol_rnd(o->l[1][0].im * o->im[1], 16 + o->ie[1]);
   o->dfe.re = vol_sat(vol_rnd(v_re * o->kappa, 11), 22);
@@ -428,6 +438,7 @@ void vol_costs(int nt, int mod, const vol_grp_const_t *gc, int apriori_en, const
           }
         }
         out->cost[l][axis][j] = vol_usat(bias + prior, 20);
+        out->prior[l][axis][j] = prior;
       }
     }
   }
@@ -446,8 +457,63 @@ int64_t vol_lane(int64_t parent, vol_cplx_t part, vol_cplx_t c, int64_t l_diag, 
   return vol_usat(parent + sq + cost_i + cost_q, 20);
 }
 
+void vol_slice_axis(int mod, int64_t winv_m, int winv_e, const int64_t prior[VOL_MAX_LEVELS],
+                    int64_t th[VOL_MAX_LEVELS])
+{
+  int levels = vol_levels(mod);
+  int64_t q[VOL_MAX_LEVELS];
+  int64_t edge[VOL_MAX_LEVELS];
+  int64_t low;
+  int i;
+  int j;
+
+  for (j = 0; j < levels; j++) {
+    q[j] = vol_rnd(prior[j] * winv_m, 12 + 2 * winv_e);
+  }
+
+  /* Find where each level first beats every level below it */
+  for (j = 1; j < levels; j++) {
+    for (i = 0; i < j; i++) {
+      int64_t rk = (65536 + (j - i) / 2) / (j - i); /* RK[j - i], round(65536 / k) */
+      int64_t th_ij = (int64_t)(2 * i + 2 * j - 2 * (levels - 1)) * 512 + vol_rnd((q[j] - q[i]) * rk, 16);
+      if (i == 0 || th_ij > edge[j]) {
+        edge[j] = th_ij;
+      }
+    }
+  }
+
+  /* Take the running minimum from the top level down */
+  for (j = 0; j < VOL_MAX_LEVELS; j++) {
+    th[j] = ((int64_t)1 << 25) - 1;
+  }
+  low = edge[levels - 1];
+  for (j = levels - 1; j >= 1; j--) {
+    low = edge[j] < low ? edge[j] : low;
+    th[j] = vol_sat(low, 26);
+  }
+}
+
+void vol_slice_thresholds(int mod, const vol_order_t *ord, const vol_costs_t *costs, vol_slice_t *out)
+{
+  int axis;
+  for (axis = 0; axis < 2; axis++) {
+    vol_slice_axis(mod, ord->winv_m, ord->winv_e, costs->prior[ord->layer[1]][axis], out->t[axis]);
+  }
+}
+
+int vol_slice_level(int mod, const int64_t th[VOL_MAX_LEVELS], int64_t z)
+{
+  int levels = vol_levels(mod);
+  int count = 0;
+  int j;
+  for (j = 1; j < levels; j++) {
+    count += th[j] <= z;
+  }
+  return count;
+}
+
 void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target_t *tgt, const vol_costs_t *costs,
-                       int64_t metric[VOL_GRID])
+                       const vol_slice_t *slice, int64_t metric[VOL_GRID])
 {
   int levels = vol_levels(mod);
   int ref = ord->layer[0];
@@ -466,8 +532,8 @@ void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target
       vol_cplx_t z;
       vol_cplx_t p;
       vol_cplx_t part;
-      int a2_i;
-      int a2_q;
+      int j2_i;
+      int j2_q;
 
       if (j_i >= levels || j_q >= levels) {
         metric[g] = VOL_METRIC_MAX;
@@ -486,12 +552,11 @@ void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target
       p = cmul(ord->dfe, s);
       z.re = tgt->z0.re - p.re;
       z.im = tgt->z0.im - p.im;
-      a2_i = level_of(z.re, levels);
-      a2_q = level_of(z.im, levels);
+      j2_i = vol_slice_level(mod, slice->t[0], z.re);
+      j2_q = vol_slice_level(mod, slice->t[1], z.im);
       part = cmul(ord->l[1][0], s);
-      metric[g] = vol_lane(m1, part, tgt->c[1], ord->l[1][1].re, a2_i, a2_q,
-                           costs->cost[other][0][(a2_i + levels - 1) / 2],
-                           costs->cost[other][1][(a2_q + levels - 1) / 2]);
+      metric[g] = vol_lane(m1, part, tgt->c[1], ord->l[1][1].re, 2 * j2_i - (levels - 1), 2 * j2_q - (levels - 1),
+                           costs->cost[other][0][j2_i], costs->cost[other][1][j2_q]);
     }
   }
 }

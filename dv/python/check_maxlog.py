@@ -37,8 +37,6 @@ def main():
     for mod in range(4):
         for nt in (1, 2):
             for prior in (False, True):
-                if prior and nt == 2:
-                    continue
                 nre, nr = 40, 4
                 q = volmodel.bits_per_symbol(mod)
                 print("%s NT=%d a priori %s: %d REs" % (volmodel.MOD_NAMES[mod], nt, prior, nre), flush=True)
