@@ -682,6 +682,13 @@ pivot computed)::
     v     = rnd(l_21 * im_2, 16 + ie_2)             per part
     dfe   = sat(rnd(v * kappa, 11), 22)             per part
 
+It also keeps the reciprocal of the sliced layer's weight for the slice
+thresholds::
+
+    wc           = max(w, d_2 >> 4, 1)
+    (yc, kc)     = isq(wc, 10)
+    winv         = (rnd(yc * yc, 16), kc)           stored as winv_m, winv_e
+
 The pivot of layer ``k`` is ``pi_k = 1/(mcq2 [G^-1]_kk)``, which is one plus
 the post-MMSE SINR. For ``NT <= 2`` the layer is at depth 1 of its own
 ordering, so ``pi_k = d_1 / mcq2`` with ``d_1`` the last pivot of that
@@ -768,14 +775,29 @@ with the other layer sliced by decision feedback. For the level pair ``(jI, jQ)`
 
     m1   = lane(parent 0, part 0, (jI, jQ), depth 1)
     z    = z0 - dfe * s                               (exact, complex)
-    a2   = 2 (z >>> 11) + 1 per part, clamped to [-(L-1), L-1]
+    j2   = per part, the count of thresholds T_j (j = 1 .. L-1) with T_j <= z
     part = l_21 * s                                   (exact, complex)
-    m2   = lane(parent m1, part, levels of a2, depth 2)
+    m2   = lane(parent m1, part, (j2I, j2Q), depth 2)
 
-The final metric of the level pair is ``m2``. Without a priori input the slice
-finds the exact minimum over the other layer, so the LLRs are exact max-log on
-the fixed-point metric. With a priori input the slice ignores the prior of the
-sliced layer (``doc/known_issues.rst`` lists the consequence).
+The final metric of the level pair is ``m2``.
+
+The depth-2 cost of the sliced layer on one axis is ``w (a - z)^2 + P(a)``
+plus a constant, where ``w`` is the layer's weight after the bias cost and
+``P`` its prior cost. The slice takes the level at the bottom of the lower
+envelope of these parabolas, so it is the exact minimum over the sliced layer
+also with a priori input. The thresholds are formed once per RE, ordering and
+axis by ``vol_llr`` from the prior part ``P_j`` of the sliced layer's cost
+table (the ``prior`` term of the cost rule, 0 when ``APRIORI_EN = 0``) and
+``winv`` of the ordering::
+
+    Q_j      = rnd(P_j * winv_m, 12 + 2 winv_e)                 j < L
+    th(i, j) = (a_j + a_i) 512 + rnd((Q_j - Q_i) * RK[j - i], 16)   i < j < L
+    E_j      = max over i < j of th(i, j)                       j = 1 .. L-1
+    T_j      = sat(min over k = j .. L-1 of E_k, 26)
+
+with ``RK[k] = round(65536 / k)`` for ``k = 1 .. 15``. Without a priori input
+every ``T_j`` is the midpoint ``(a_j - 1) 1024``, so the slice rounds ``z`` to
+the nearest level and clamps it. A tie (``T_j = z``) takes the higher level.
 
 LLR output
 ----------
@@ -810,7 +832,8 @@ Rules for corner cases
 * A malformed job reports ``WORST_PIVOT = 0xFFFFFF``, and so does a job whose
   layer pivots are not formed (``NT`` of 3 or 4).
 * In exact mode with a priori input, the depth-2 lane adds the full cost of
-  the sliced layer (bias and prior). Only the slice decision ignores the prior.
+  the sliced layer (bias and prior), and the slice thresholds take the prior
+  part of the same cost table.
 * ``FLOORS`` counts an erased layer once per estimate, and ``ERASURES`` once
   per RE that uses the estimate.
 * The layer pivot uses the exact ``CQINV`` while the loading uses the rounded

@@ -26,6 +26,7 @@ rtl/vol_chol.sv
 rtl/vol_chbuf.sv
 rtl/vol_mf_fifo.sv
 rtl/vol_mf.sv
+rtl/vol_llr_slice.sv
 rtl/vol_llr_cost.sv
 rtl/vol_llr_out.sv
 rtl/vol_llr_pack.sv

@@ -192,6 +192,8 @@ module vol_chol
   logic post_valid;
   logic [1:0][KappaW-1:0] post_kappa;
   logic [1:0][1:0][DfeW-1:0] post_dfe;
+  logic [1:0][IsqW-1:0] post_winv_m;
+  logic [1:0][IsqExpW-1:0] post_winv_e;
   logic [MaxLayers-1:0][PivotW-1:0] post_pivot;
   logic [MaxLayers-1:0] post_erase;
   logic [2:0] post_count;
@@ -231,6 +233,8 @@ module vol_chol
       .out_valid_o(post_valid),
       .kappa_o    (post_kappa),
       .dfe_o      (post_dfe),
+      .winv_m_o   (post_winv_m),
+      .winv_e_o   (post_winv_e),
       .pivot_o    (post_pivot),
       .erase_o    (post_erase),
       .count_o    (post_count),
@@ -252,6 +256,8 @@ module vol_chol
   vol_factor_t [MaxOrders-1:0] out_fac_q[OutDepth];
   logic [1:0][KappaW-1:0] out_kappa_q[OutDepth];
   logic [1:0][1:0][DfeW-1:0] out_dfe_q[OutDepth];
+  logic [1:0][IsqW-1:0] out_winv_m_q[OutDepth];
+  logic [1:0][IsqExpW-1:0] out_winv_e_q[OutDepth];
   logic [MaxLayers-1:0][PivotW-1:0] out_pivot_q[OutDepth];
   logic [MaxLayers-1:0] out_erase_q[OutDepth];
   logic [2:0] out_count_q[OutDepth];
@@ -296,11 +302,13 @@ module vol_chol
     end
     if (post_valid) begin
       out_kappa_q[post_tag] <= post_kappa;
-      out_dfe_q[post_tag]   <= post_dfe;
+      out_dfe_q[post_tag] <= post_dfe;
+      out_winv_m_q[post_tag] <= post_winv_m;
+      out_winv_e_q[post_tag] <= post_winv_e;
       out_pivot_q[post_tag] <= post_pivot;
       out_erase_q[post_tag] <= post_erase;
       out_count_q[post_tag] <= post_count;
-      out_min_q[post_tag]   <= post_min;
+      out_min_q[post_tag] <= post_min;
     end
   end
 
@@ -313,9 +321,15 @@ module vol_chol
     wr_o.last = out_last_q[out_rd_q];
     wr_o.entry.hs = out_hs_q[out_rd_q];
     wr_o.entry.fac = out_fac_q[out_rd_q];
+    for (int t = 0; t < MaxOrders; t++) begin
+      wr_o.entry.fac[t].winv_m = '0;
+      wr_o.entry.fac[t].winv_e = '0;
+    end
     for (int t = 0; t < 2; t++) begin
-      wr_o.entry.fac[t].kappa = out_kappa_q[out_rd_q][t];
-      wr_o.entry.fac[t].dfe   = out_dfe_q[out_rd_q][t];
+      wr_o.entry.fac[t].kappa  = out_kappa_q[out_rd_q][t];
+      wr_o.entry.fac[t].dfe    = out_dfe_q[out_rd_q][t];
+      wr_o.entry.fac[t].winv_m = out_winv_m_q[out_rd_q][t];
+      wr_o.entry.fac[t].winv_e = out_winv_e_q[out_rd_q][t];
     end
     wr_o.entry.pivot = out_pivot_q[out_rd_q];
     wr_o.entry.erase = out_erase_q[out_rd_q];

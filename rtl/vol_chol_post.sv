@@ -24,6 +24,8 @@ module vol_chol_post
     output logic out_valid_o,
     output logic [1:0][KappaW-1:0] kappa_o,
     output logic [1:0][1:0][DfeW-1:0] dfe_o,
+    output logic [1:0][IsqW-1:0] winv_m_o,
+    output logic [1:0][IsqExpW-1:0] winv_e_o,
     output logic [MaxLayers-1:0][PivotW-1:0] pivot_o,
     output logic [MaxLayers-1:0] erase_o,
     output logic [2:0] count_o,
@@ -162,18 +164,29 @@ module vol_chol_post
   } kappa_tag_t;
 
   logic [1:0][GW-1:0] w;
+  logic [1:0][GW-1:0] w_clamp;
   kappa_tag_t [1:0] isq_tag_in;
   logic [1:0] isq_valid;
   logic [1:0][IsqW-1:0] yw;
   logic signed [1:0][IsqExpW-1:0] kw;
   kappa_tag_t [1:0] isq_tag_out;
 
-  // Remove the loading from the last pivot
+  // Remove the loading from the last pivot and clamp it
+  // One root serves kappa and the slice weight, because the clamp only acts where kappa is
+  // pinned to its maximum. The test 16 w <= d_2 is done as 15 d_2 <= 16 load to keep it
+  // beside the subtraction.
   always_comb begin
     for (int t = 0; t < 2; t++) begin
       w[t] = d2_i[t] - load_i;
       isq_tag_in[t].d2 = d2_i[t];
-      isq_tag_in[t].tiny = ({w[t], 4'b0} <= {4'b0, d2_i[t]});
+      isq_tag_in[t].tiny = ({d2_i[t], 4'b0} - {4'b0, d2_i[t]} <= {load_i, 4'b0});
+      if (!isq_tag_in[t].tiny) begin
+        w_clamp[t] = w[t];
+      end else if (d2_i[t][GW-1:4] != '0) begin
+        w_clamp[t] = GW'(d2_i[t][GW-1:4]);
+      end else begin
+        w_clamp[t] = GW'(1);
+      end
     end
   end
 
@@ -185,7 +198,7 @@ module vol_chol_post
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(in_valid_i),
-        .x_i    (w[t]),
+        .x_i    (w_clamp[t]),
         .frac_i (4'd10),
         .tag_i  (isq_tag_in[t]),
         .valid_o(isq_valid[t]),
@@ -219,6 +232,21 @@ module vol_chol_post
       kw7_q[t]  <= kw6_q[t];
       tag7_q[t] <= tag6_q[t];
     end
+  end
+
+  // Keep 1/w for the slice thresholds
+  logic [1:0][IsqW-1:0] winv_m_q;
+  logic [1:0][IsqExpW-1:0] winv_e_q;
+  logic [3:0][1:0][IsqW-1:0] winv_m_hold_q;
+  logic [3:0][1:0][IsqExpW-1:0] winv_e_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < 2; t++) begin
+      winv_m_q[t] <= kappa_en_q[6] ? rw_q[t] : '0;
+      winv_e_q[t] <= kappa_en_q[6] ? kw7_q[t] : '0;
+    end
+    winv_m_hold_q <= {winv_m_hold_q[2:0], winv_m_q};
+    winv_e_hold_q <= {winv_e_hold_q[2:0], winv_e_q};
   end
 
   // Stage 8: multiply d_2 by 1/w in halves
@@ -380,6 +408,8 @@ module vol_chol_post
   assign out_valid_o = valid_q[Stages-1];
   assign tag_o = tag_q[Stages-1];
   assign kappa_o = kappa_hold_q[1];
+  assign winv_m_o = winv_m_hold_q[3];
+  assign winv_e_o = winv_e_hold_q[3];
   assign pivot_o = pivot_hold_q[6];
   assign erase_o = erase_hold_q[6];
   assign count_o = count_hold_q[6];

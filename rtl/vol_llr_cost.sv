@@ -71,11 +71,22 @@ module vol_llr_cost
 
   localparam bias_tab_t BiasFactor = bias_factor_table();
 
+  // REs between the take and the output, enough to cover the threshold latency at one RE per
+  // four cycles
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = $clog2(Slots);
+
+  typedef struct packed {
+    vol_re_sol_t   sol;
+    vol_cost_tab_t cost;
+  } held_t;
+
   logic need_prior;
   logic inputs_ok;
   logic take;
-  logic out_valid_q;
-  logic out_free;
+  logic pop;
+  logic slot_free;
+  logic slice_ready;
   logic prod_valid_q;
 
   logic [Bytes-1:0][WeightW-1:0] weight_q;
@@ -84,28 +95,34 @@ module vol_llr_cost
   logic [MaxLevels-1:0][BiasW-1:0] bias_q;
   vol_cost_tab_t cost;
 
+  logic [SlotW:0] count_q;
+  logic [SlotW-1:0] head_q;
+  logic [SlotW-1:0] tail_q;
+  logic [Slots-1:0] done_q;
+  held_t [Slots-1:0] held_q;
+  vol_slice_tab_t slice_q[Slots];
+
   assign need_prior = re_i.re.tok.job.apriori_en;
   assign inputs_ok = re_valid_i && (!need_prior || prior_valid_i);
-  assign out_free = !out_valid_q || re_ready_i;
+  assign slot_free = (count_q < (SlotW + 1)'(Slots));
 
   // Take the RE once its weights are ready and every output has room
-  assign take = prod_valid_q && inputs_ok && out_free && room_i;
+  assign take = prod_valid_q && inputs_ok && slot_free && slice_ready && room_i;
   assign re_ready_o = take;
   assign prior_ready_o = take && need_prior;
   assign store_o = take;
   assign store_data_o = need_prior ? prior_i.data : '0;
+  assign pop = re_valid_o && re_ready_i;
+
+  function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
+    return (32'(slot) == Slots - 1) ? '0 : slot + 1'b1;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prod_valid_q <= 1'b0;
-      out_valid_q  <= 1'b0;
     end else begin
       prod_valid_q <= inputs_ok && !take;
-      if (take) begin
-        out_valid_q <= 1'b1;
-      end else if (re_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -161,15 +178,130 @@ module vol_llr_cost
     end
   end
 
-  // Hold the RE and its tables for the lanes
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      re_o.sol  <= re_i;
-      re_o.cost <= cost;
+  // ---------------------------------------------------------------------------
+  // Slice thresholds
+  // ---------------------------------------------------------------------------
+
+  logic slice_on;
+  logic [1:0][1:0][3:0][WeightW-1:0] slice_weight;
+  logic [1:0][1:0][MaxLevels-1:0][3:0] slice_select;
+  logic [1:0][IsqW-1:0] slice_winv_m;
+  logic [1:0][IsqExpW-1:0] slice_winv_e;
+  logic slice_valid;
+  logic [SlotW-1:0] slice_tag;
+  logic slice_order;
+  logic slice_axis;
+  logic slice_last;
+  logic [MaxLevels-2:0][ZW-1:0] slice_threshold;
+
+  assign slice_on = (re_i.re.tok.job.mode == ModeExact) && (re_i.re.tok.job.nt == 3'd2);
+
+  // Pick the prior bits of the layer that each ordering slices
+  // Other modes and single-layer REs get no prior bits, so their thresholds are the midpoints
+  // between levels.
+  always_comb begin
+    int unsigned levels;
+    int unsigned q;
+    int unsigned byte_index;
+    logic bit_value;
+    slice_weight = '0;
+    slice_select = '0;
+    levels = int'(levels_per_axis(re_i.re.tok.job.modulation));
+    q = int'(bits_per_sym(re_i.re.tok.job.modulation));
+    for (int unsigned order = 0; order < 2; order++) begin
+      slice_winv_m[order] = slice_on ? re_i.fac[order].winv_m : '0;
+      slice_winv_e[order] = slice_on ? re_i.fac[order].winv_e : '0;
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        for (int unsigned m = 0; m < 4; m++) begin
+          byte_index = (1 - order) * q + 2 * m + axis;
+          bit_value  = 1'b0;
+          if (slice_on && 2 * m < q) begin
+            slice_weight[order][axis][m] = weight_q[byte_index];
+            for (int unsigned j = 0; j < MaxLevels; j++) begin
+              bit_value = LevelBits[re_i.re.tok.job.modulation][j][m];
+              if (j < levels) begin
+                slice_select[order][axis][j][m] = (positive_q[byte_index] && bit_value) ||
+                    (negative_q[byte_index] && !bit_value);
+              end
+            end
+          end
+        end
+      end
     end
   end
 
-  assign re_valid_o = out_valid_q;
+  vol_llr_slice #(
+      .Cfg  (Cfg),
+      .tag_t(logic [SlotW-1:0])
+  ) u_slice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (take),
+      .ready_o     (slice_ready),
+      .modulation_i(re_i.re.tok.job.modulation),
+      .weight_i    (slice_weight),
+      .select_i    (slice_select),
+      .winv_m_i    (slice_winv_m),
+      .winv_e_i    (slice_winv_e),
+      .tag_i       (tail_q),
+      .valid_o     (slice_valid),
+      .tag_o       (slice_tag),
+      .order_o     (slice_order),
+      .axis_o      (slice_axis),
+      .last_o      (slice_last),
+      .threshold_o (slice_threshold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RE slots
+  // ---------------------------------------------------------------------------
+
+  // Track the slots in order of take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      done_q  <= '0;
+    end else begin
+      count_q <= count_q + (SlotW + 1)'(take) - (SlotW + 1)'(pop);
+      if (take) begin
+        tail_q <= next_slot(tail_q);
+      end
+      if (pop) begin
+        head_q <= next_slot(head_q);
+        done_q[head_q] <= 1'b0;
+      end
+      if (slice_valid && slice_last) begin
+        done_q[slice_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Hold the RE and its tables, oldest first, so that the lanes see a register
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < Slots; k++) begin
+      if (pop && k + 1 < Slots) begin
+        held_q[k] <= held_q[k+1];
+      end
+      if (take && (SlotW + 1)'(k) == count_q - (SlotW + 1)'(pop)) begin
+        held_q[k].sol  <= re_i;
+        held_q[k].cost <= cost;
+      end
+    end
+  end
+
+  // Collect the thresholds of every ordering and axis
+  always_ff @(posedge clk_i) begin
+    if (slice_valid) begin
+      slice_q[slice_tag][slice_order][slice_axis] <= slice_threshold;
+    end
+  end
+
+  assign re_valid_o = done_q[head_q];
+  assign re_o.sol   = held_q[0].sol;
+  assign re_o.cost  = held_q[0].cost;
+  assign re_o.slice = slice_q[head_q];
 
 `ifndef SYNTHESIS
   // Inputs held until taken
@@ -190,6 +322,12 @@ module vol_llr_cost
       re_o
   ))
   else $error("vol_llr_cost: output changed before it was taken");
+
+  // Thresholds only for slots that wait for them
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_valid |-> !done_q[slice_tag])
+  else $error("vol_llr_cost: thresholds for a finished slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (SlotW + 1)'(Slots))
+  else $error("vol_llr_cost: slot overflow");
 
   // Prior records only for jobs that read them
   assert property (@(posedge clk_i) disable iff (!rst_ni)

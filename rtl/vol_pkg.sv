@@ -567,6 +567,8 @@ package vol_pkg;
     logic [MaxLayers-1:0][IsqExpW-1:0] inv_e;  // 1/l_ii exponent
     logic [KappaW-1:0] kappa;  // U5.11 decision-feedback gain, exact mode Nt = 2
     logic [1:0][DfeW-1:0] dfe;  // kappa l_21 / l_22
+    logic [IsqW-1:0] winv_m;  // reciprocal weight of the sliced layer, exact mode Nt = 2
+    logic [IsqExpW-1:0] winv_e;
   } vol_factor_t;
 
   // One chbuf entry: everything detect needs of one estimate
@@ -666,10 +668,15 @@ package vol_pkg;
   // Per-RE cost tables by layer, axis and level
   typedef logic [MaxLayers-1:0][1:0][MaxLevels-1:0][MetricW-1:0] vol_cost_tab_t;
 
+  // Slice thresholds T_1 .. T_15 of the sliced layer, per exact-mode ordering and axis
+  localparam int unsigned SliceOrders = 2;
+  typedef logic [SliceOrders-1:0][1:0][MaxLevels-2:0][ZW-1:0] vol_slice_tab_t;
+
   // RE with costs, llr cost stage to sweep and trellis
   typedef struct packed {
-    vol_re_sol_t   sol;
-    vol_cost_tab_t cost;
+    vol_re_sol_t    sol;
+    vol_cost_tab_t  cost;
+    vol_slice_tab_t slice;
   } vol_re_cost_t;
 
   // Lane pass header, broadcast to every lane
