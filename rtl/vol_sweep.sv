@@ -36,7 +36,8 @@ module vol_sweep
   localparam int unsigned DfeProdW = DfeW + 4;
   localparam int unsigned ZTabW = ZW + 1;
   localparam int unsigned ZSumW = ZW + 2;
-  localparam int unsigned FloorW = ZSumW - 11;
+  localparam int unsigned Thresholds = MaxLevels - 1;
+  localparam int unsigned HeadStages = LaneLatency - 1;
   localparam int unsigned WideW = 32;
 
   typedef logic signed [WideW-1:0] wide_t;
@@ -51,9 +52,14 @@ module vol_sweep
     logic [MaxLevels-1:0][ProdW-1:0] ltab2;
     logic [MaxLevels-1:0][ProdW-1:0] l21_re;
     logic [MaxLevels-1:0][ProdW-1:0] l21_im;
-    logic [MaxLevels-1:0][DfeProdW-1:0] dfe_im;
-    logic [1:0][MaxLevels-1:0][ZTabW-1:0] ztab;
   } order_tab_t;
+
+  // Slice tables of one ordering
+  typedef struct packed {
+    logic [MaxLevels-1:0][DfeProdW-1:0]   dfe_im;
+    logic [1:0][MaxLevels-1:0][ZTabW-1:0] ztab;
+    logic [1:0][Thresholds-1:0][ZW-1:0]   threshold;
+  } slice_set_t;
 
   // One RE between its start and its last pass
   typedef struct packed {
@@ -64,6 +70,20 @@ module vol_sweep
     order_tab_t [1:0] order;
     logic [1:0][1:0][MaxLevels-1:0][MetricW-1:0] cost;
   } slot_t;
+
+  // Depth-1 pass of a two-layer RE on its way through the lanes
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic order;
+    logic [PassW-1:0] pass;
+  } slice_head_t;
+
+  // Slice tables of the depth-1 pass about to return
+  typedef struct packed {
+    slice_head_t head;
+    logic [Thresholds-1:0] used;
+    slice_set_t set;
+  } slice_tab_t;
 
   // Last pass index of a depth per modulation
   function automatic pass_tab_t last_pass_table();
@@ -78,6 +98,10 @@ module vol_sweep
 
   if (MaxPasses > 2 ** PassW) begin : g_pass_check
     $error("vol_sweep: too few lanes for the pass index");
+  end
+
+  if (LaneLatency < 2) begin : g_latency_check
+    $error("vol_sweep: the slice needs a lane latency of at least two cycles");
   end
 
   // Add or subtract the factor times every level amplitude
@@ -107,9 +131,9 @@ module vol_sweep
     return table_out;
   endfunction
 
-  // Build the slot of an RE
-  function automatic slot_t build_slot(vol_re_cost_t re);
-    slot_t slot;
+  // Build the slot and slice tables of an RE
+  function automatic void build_slot(input vol_re_cost_t re, output slot_t slot,
+                                     output slice_set_t [1:0] slice);
     vol_mod_e modulation;
     wide_tab_t ltab1;
     wide_tab_t ltab2;
@@ -140,17 +164,17 @@ module vol_sweep
       ztab_im = level_table(wide_t'($signed(re.sol.sol[t].z0[1])), dfe_re, 1'b1, modulation);
       slot.order[t].c1 = re.sol.sol[t].c[0];
       slot.order[t].c2 = re.sol.sol[t].c[1];
+      slice[t].threshold = re.slice[t];
       for (int j = 0; j < MaxLevels; j++) begin
-        slot.order[t].ltab1[j]   = ltab1[j][ProdW-1:0];
-        slot.order[t].ltab2[j]   = ltab2[j][ProdW-1:0];
-        slot.order[t].l21_re[j]  = l21_re[j][ProdW-1:0];
-        slot.order[t].l21_im[j]  = l21_im[j][ProdW-1:0];
-        slot.order[t].dfe_im[j]  = dfe_im[j][DfeProdW-1:0];
-        slot.order[t].ztab[0][j] = ztab_re[j][ZTabW-1:0];
-        slot.order[t].ztab[1][j] = ztab_im[j][ZTabW-1:0];
+        slot.order[t].ltab1[j]  = ltab1[j][ProdW-1:0];
+        slot.order[t].ltab2[j]  = ltab2[j][ProdW-1:0];
+        slot.order[t].l21_re[j] = l21_re[j][ProdW-1:0];
+        slot.order[t].l21_im[j] = l21_im[j][ProdW-1:0];
+        slice[t].dfe_im[j]      = dfe_im[j][DfeProdW-1:0];
+        slice[t].ztab[0][j]     = ztab_re[j][ZTabW-1:0];
+        slice[t].ztab[1][j]     = ztab_im[j][ZTabW-1:0];
       end
     end
-    return slot;
   endfunction
 
   // Step a slot pointer
@@ -158,28 +182,31 @@ module vol_sweep
     return (32'(slot) == SlotCount - 1) ? '0 : slot + 1'b1;
   endfunction
 
-  // Slice one part of the decision-feedback target to a level index
-  // The fraction bits of the target only carry into the slice
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [LevelW-1:0] slice_level(logic [ZSumW-1:0] z, vol_mod_e modulation);
-    logic signed [FloorW-1:0] floor_value;
-    logic signed [FloorW-1:0] half;
-    logic [LevelW-1:0] level;
-    floor_value = z[ZSumW-1:11];
-    half = FloorW'(levels_per_axis(modulation) >> 1);
-    if (floor_value >= half) begin
-      level = LevelW'(levels_per_axis(modulation) - 5'd1);
-    end else if (floor_value < -half) begin
-      level = '0;
-    end else begin
-      level = LevelW'(floor_value + half);
+  // Count the thresholds at or below one part of the target
+  // The thresholds are non-decreasing, so the hits form a thermometer code and the count
+  // is the position of its last one.
+  function automatic logic [LevelW-1:0] slice_level(logic signed [ZSumW-1:0] z,
+                                                    logic [Thresholds-1:0][ZW-1:0] threshold,
+                                                    logic [Thresholds-1:0] used);
+    logic [Thresholds:0] hit;
+    logic [  LevelW-1:0] level;
+    for (int j = 0; j < Thresholds; j++) begin
+      hit[j] = used[j] && z >= ZSumW'($signed(threshold[j]));
+    end
+    hit[Thresholds] = 1'b0;
+    level = '0;
+    for (int j = 0; j < Thresholds; j++) begin
+      if (hit[j] && !hit[j+1]) begin
+        level = level | LevelW'(j + 1);
+      end
     end
     return level;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   slot_t [SlotCount-1:0] slot_q;
   slot_t slot_new;
+  slice_set_t [SlotCount-1:0][1:0] slot_slice_q;
+  slice_set_t [1:0] slice_new;
   logic [SlotW-1:0] write_ptr_q;
   logic [SlotW-1:0] issue_ptr_q;
   logic [SlotCountW-1:0] slot_count_q;
@@ -210,6 +237,15 @@ module vol_sweep
   logic cost_layer;
   vol_pass_t pass_d;
 
+  logic [HeadStages-1:0] head_valid_q;
+  slice_head_t [HeadStages-1:0] head_q;
+  slice_set_t head_set;
+  logic [Thresholds-1:0] head_used;
+  logic slice_valid_q;
+  slice_tab_t slice_q;
+  logic [MaxPasses-1:0] slice_hot;
+  logic [Lanes-1:0][1:0][LevelW-1:0] level2_q;
+
   logic pass_valid_q;
   vol_pass_t pass_q;
   vol_llr_ctx_t ctx_q;
@@ -224,12 +260,15 @@ module vol_sweep
       && (32'(flight_q) < LaneReInFlight) && (flight_q == '0 || re_two_layers == flight_two_q);
   assign accept = re_valid_i && re_ready_o;
 
-  assign slot_new = build_slot(re_i);
+  always_comb begin
+    build_slot(re_i, slot_new, slice_new);
+  end
 
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_slot
     always_ff @(posedge clk_i) begin
       if (accept && write_ptr_q == SlotW'(slot)) begin
-        slot_q[slot] <= slot_new;
+        slot_q[slot]       <= slot_new;
+        slot_slice_q[slot] <= slice_new;
       end
     end
   end
@@ -281,11 +320,59 @@ module vol_sweep
     end
   end
 
+  // Follow depth-1 passes of two-layer REs through the lanes
+  // The slice of a depth-1 pass is prepared while its metrics are in the lanes, so the
+  // depth-2 pass leaves in the cycle its parent metrics arrive, as before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= '0;
+      slice_valid_q <= 1'b0;
+    end else begin
+      head_valid_q[0] <= issue_d1 && sel.two_layers;
+      for (int stage = 1; stage < HeadStages; stage++) begin
+        head_valid_q[stage] <= head_valid_q[stage-1];
+      end
+      slice_valid_q <= head_valid_q[HeadStages-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q[0] <= '{slot: sel_slot, order: sel_order, pass: sel_pass};
+    for (int stage = 1; stage < HeadStages; stage++) begin
+      head_q[stage] <= head_q[stage-1];
+    end
+  end
+
+  // Load the slice tables one cycle ahead
+  assign head_set = slot_slice_q[head_q[HeadStages-1].slot][head_q[HeadStages-1].order];
+
+  always_comb begin
+    for (int j = 0; j < Thresholds; j++) begin
+      head_used[j] = 5'(j + 1) < levels_per_axis(slot_q[head_q[HeadStages-1].slot].modulation);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_valid_q[HeadStages-1]) begin
+      slice_q.head <= head_q[HeadStages-1];
+      slice_q.used <= head_used;
+      slice_q.set  <= head_set;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < MaxPasses; p++) begin
+      slice_hot[p] = 32'(slice_q.head.pass) == p;
+    end
+  end
+
   // Drive every lane
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic [LevelW-1:0] grid_i;
     logic [LevelW-1:0] grid_q;
     logic on_grid;
+    logic [LevelW-1:0] slice_grid_i;
+    logic [LevelW-1:0] slice_grid_q;
     logic signed [ZTabW-1:0] z_base_re;
     logic signed [ZTabW-1:0] z_base_im;
     logic signed [DfeProdW-1:0] z_cross_re;
@@ -309,14 +396,35 @@ module vol_sweep
       end
     end
 
-    // Slice the other layer and form its partial sum
-    // Each part of l_21 s stays below 2^28 in magnitude, so the sums fit the product width.
-    assign z_base_re = sel_tab.ztab[0][grid_i];
-    assign z_base_im = sel_tab.ztab[1][grid_q];
-    assign z_cross_re = sel_tab.dfe_im[grid_q];
-    assign z_cross_im = sel_tab.dfe_im[grid_i];
+    // Map the returning pass to grid levels
+    always_comb begin
+      slice_grid_i = '0;
+      slice_grid_q = '0;
+      for (int p = 0; p < MaxPasses; p++) begin
+        if (slice_hot[p] && p * Lanes + lane < GridSize) begin
+          slice_grid_i = LevelW'((p * Lanes + lane) >> 4);
+          slice_grid_q = LevelW'(p * Lanes + lane);
+        end
+      end
+    end
+
+    // Slice the other layer
+    assign z_base_re = slice_q.set.ztab[0][slice_grid_i];
+    assign z_base_im = slice_q.set.ztab[1][slice_grid_q];
+    assign z_cross_re = slice_q.set.dfe_im[slice_grid_q];
+    assign z_cross_im = slice_q.set.dfe_im[slice_grid_i];
     assign z_re = ZSumW'(z_base_re) + ZSumW'(z_cross_re);
     assign z_im = ZSumW'(z_base_im) - ZSumW'(z_cross_im);
+
+    always_ff @(posedge clk_i) begin
+      if (slice_valid_q) begin
+        level2_q[lane][0] <= slice_level(z_re, slice_q.set.threshold[0], slice_q.used);
+        level2_q[lane][1] <= slice_level(z_im, slice_q.set.threshold[1], slice_q.used);
+      end
+    end
+
+    // Form the partial sum of the other layer
+    // Each part of l_21 s stays below 2^28 in magnitude, so the sums fit the product width.
     assign part_re = $signed(sel_tab.l21_re[grid_i]) - $signed(sel_tab.l21_im[grid_q]);
     assign part_im = $signed(sel_tab.l21_re[grid_q]) + $signed(sel_tab.l21_im[grid_i]);
 
@@ -325,8 +433,8 @@ module vol_sweep
     always_comb begin
       lane_d[lane].valid = lane_valid_d[lane];
       if (issue_d2) begin
-        lane_d[lane].lev_i   = slice_level(z_re, sel.modulation);
-        lane_d[lane].lev_q   = slice_level(z_im, sel.modulation);
+        lane_d[lane].lev_i   = level2_q[lane][0];
+        lane_d[lane].lev_q   = level2_q[lane][1];
         lane_d[lane].parent  = res_metric_i[lane];
         lane_d[lane].part[0] = part_re;
         lane_d[lane].part[1] = part_im;
@@ -429,6 +537,57 @@ module vol_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_d2 |-> slot_count_q != '0 &&
                    res_pass_i.depth == 2'd1 && sel.two_layers)
   else $error("vol_sweep: depth-1 result without its slot");
+
+  // Depth-2 passes find their slice prepared
+  logic level_valid_q;
+  slice_head_t level_head_q;
+  slice_head_t issue_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_valid_q <= 1'b0;
+    end else begin
+      level_valid_q <= slice_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_head_q <= slice_q.head;
+  end
+
+  assign issue_head = '{slot: sel_slot, order: sel_order, pass: sel_pass};
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_d2 |-> level_valid_q &&
+                   level_head_q == issue_head)
+  else $error("vol_sweep: depth-2 pass without its slice");
+
+  // Thresholds in use are non-decreasing
+  function automatic logic thresholds_ordered(vol_slice_tab_t slice, vol_mod_e modulation);
+    logic ordered;
+    logic [4:0] levels;
+    logic signed [ZW-1:0] lower;
+    logic signed [ZW-1:0] upper;
+    ordered = 1'b1;
+    levels  = levels_per_axis(modulation);
+    for (int t = 0; t < SliceOrders; t++) begin
+      for (int axis = 0; axis < 2; axis++) begin
+        for (int j = 1; j < Thresholds; j++) begin
+          lower = slice[t][axis][j-1];
+          upper = slice[t][axis][j];
+          if (5'(j + 1) < levels && upper < lower) begin
+            ordered = 1'b0;
+          end
+        end
+      end
+    end
+    return ordered;
+  endfunction
+
+  logic re_ordered;
+  assign re_ordered = thresholds_ordered(re_i.slice, re_i.sol.re.tok.job.modulation);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && re_two_layers |-> re_ordered)
+  else $error("vol_sweep: slice thresholds out of order");
 
   // Every delivery matches an RE in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni) delivered |-> flight_q != '0)

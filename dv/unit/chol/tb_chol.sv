@@ -46,6 +46,10 @@ module tb_chol;
     int row,
     int which
   );
+  import "DPI-C" function longint tbc_winv(
+    input int t,
+    input int which
+  );
   import "DPI-C" function longint tbc_dfe(
     int t,
     int which
@@ -220,6 +224,8 @@ module tb_chol;
       w_exp.entry.fac[t].kappa  = KappaW'(tbc_dfe(t, 0));
       w_exp.entry.fac[t].dfe[0] = DfeW'(tbc_dfe(t, 1));
       w_exp.entry.fac[t].dfe[1] = DfeW'(tbc_dfe(t, 2));
+      w_exp.entry.fac[t].winv_m = IsqW'(tbc_winv(t, 0));
+      w_exp.entry.fac[t].winv_e = IsqExpW'(tbc_winv(t, 1));
     end
     for (int k = 0; k < MaxLayers; k++) begin
       w_exp.entry.pivot[k] = PivotW'(tbc_pivot(k, 0));
@@ -476,6 +482,19 @@ module tb_chol;
               )
           );
       end
+      if (got.entry.fac[t].winv_m !== want.entry.fac[t].winv_m || got.entry.fac[t].winv_e !== want.entry.fac[t].winv_e)
+        $display(
+            "  ord %0d winv %0d/%0d want %0d/%0d",
+            t,
+            got.entry.fac[t].winv_m,
+            $signed(
+                got.entry.fac[t].winv_e
+            ),
+            want.entry.fac[t].winv_m,
+            $signed(
+                want.entry.fac[t].winv_e
+            )
+        );
       if (got.entry.fac[t].kappa !== want.entry.fac[t].kappa || got.entry.fac[t].dfe !== want.entry.fac[t].dfe)
         $display(
             "  ord %0d kappa %0d dfe %0d,%0d want %0d dfe %0d,%0d",

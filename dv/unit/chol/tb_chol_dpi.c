@@ -104,6 +104,12 @@ long long tbc_isq(long long x, int f, int which)
   return which ? k : y;
 }
 
+/* Reciprocal weight of the sliced layer */
+long long tbc_winv(int t, int which)
+{
+  return which ? factor.ord[t].winv_e : factor.ord[t].winv_m;
+}
+
 #ifdef __cplusplus
 }
 #endif

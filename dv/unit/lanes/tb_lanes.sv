@@ -14,7 +14,7 @@ module tb_lanes;
   // The lanes pair REs, so the rate window spans a multiple of four REs
   localparam int RateSkip = 8;
 
-  import "DPI-C" function void vol_dpi_sweep_metrics(
+  import "DPI-C" function void vol_dpi_sweep_metrics_slice(
     input int nt,
     input int modulation,
     input longint l[32],
@@ -23,7 +23,15 @@ module tb_lanes;
     input longint c[8],
     input longint z0[2],
     input longint cost[128],
+    input longint th[30],
     output longint metric[256]
+  );
+
+  import "DPI-C" function void vol_dpi_slice_thresholds(
+    input int modulation,
+    input longint prior[128],
+    input longint winv[4],
+    output longint th[60]
   );
 
   // ---------------------------------------------------------------------------
@@ -180,6 +188,107 @@ module tb_lanes;
     return 2 * level - (levels - 1);
   endfunction
 
+  // Sort the first entries of a threshold list
+  function automatic void sort_ascending(inout longint list[15], input int count);
+    longint value;
+    int k;
+    for (int n = 1; n < count; n++) begin
+      value = list[n];
+      k = n;
+      while (k > 0 && list[k-1] > value) begin
+        list[k] = list[k-1];
+        k--;
+      end
+      list[k] = value;
+    end
+  endfunction
+
+  // Give both orderings of an RE non-decreasing slice thresholds on every axis
+  // Kind 0 takes the midpoints, kind 1 the model's thresholds for random priors, kind 2
+  // targets of random grid points so that ties occur, kind 3 random values and kind 4
+  // the format limits. Entries past L-1 keep their random bits, which the slice ignores.
+  function automatic void make_thresholds(inout vol_re_cost_t value, input int modulation,
+                                          input int style, output longint th[60]);
+    int kind;
+    int draw;
+    int levels;
+    int level_i;
+    int level_q;
+    longint list[15];
+    longint prior[128];
+    longint winv[4];
+    longint model_th[60];
+    longint dfe_re, dfe_im, z0_re, z0_im, z;
+    longint high;
+
+    levels = 2 << modulation;
+    high   = (longint'(1) << (ZW - 1)) - 1;
+    draw   = int'($urandom_range(0, 9));
+    case (draw)
+      0, 1, 2: kind = 0;
+      3, 4, 5: kind = 1;
+      6, 7:    kind = 2;
+      default: kind = 3;
+    endcase
+    if (style == 2 && kind != 0) begin
+      kind = 4;
+    end
+
+    // Draw random priors and weights for the model
+    if (kind == 1) begin
+      for (int n = 0; n < 128; n++) begin
+        prior[n] = (n % 16 < levels && $urandom_range(0, 3) != 0) ?
+            draw_unsigned(draw_width(1, 18)) : 0;
+      end
+      for (int t = 0; t < 2; t++) begin
+        winv[t*2]   = 16384 + longint'($urandom_range(0, 49152));
+        winv[t*2+1] = longint'($urandom_range(0, 13)) - 5;
+      end
+      vol_dpi_slice_thresholds(modulation, prior, winv, model_th);
+    end
+
+    for (int t = 0; t < 2; t++) begin
+      dfe_re = longint'($signed(value.sol.fac[t].dfe[0]));
+      dfe_im = longint'($signed(value.sol.fac[t].dfe[1]));
+      z0_re  = longint'($signed(value.sol.sol[t].z0[0]));
+      z0_im  = longint'($signed(value.sol.sol[t].z0[1]));
+      for (int axis = 0; axis < 2; axis++) begin
+        for (int j = 1; j < levels; j++) begin
+          case (kind)
+            0: list[j-1] = 1024 * (longint'(j) * 2 - longint'(levels));
+            1: list[j-1] = model_th[(t*2+axis)*15+j-1];
+            2: begin
+              level_i = amplitude(int'($urandom_range(0, levels - 1)), levels);
+              level_q = amplitude(int'($urandom_range(0, levels - 1)), levels);
+              if (axis == 0) begin
+                z = z0_re - (dfe_re * level_i - dfe_im * level_q);
+              end else begin
+                z = z0_im - (dfe_re * level_q + dfe_im * level_i);
+              end
+              list[j-1] = clamp_signed(z + longint'($urandom_range(0, 2)) - 1, ZW);
+            end
+            3: list[j-1] = draw_signed(draw_width(2, ZW));
+            default: begin
+              draw = int'($urandom_range(0, 2));
+              case (draw)
+                0: list[j-1] = -high - 1;
+                1: list[j-1] = 0;
+                default: list[j-1] = high;
+              endcase
+            end
+          endcase
+        end
+        sort_ascending(list, levels - 1);
+        for (int j = 1; j < MaxLevels; j++) begin
+          if (j < levels) begin
+            value.slice[t][axis][j-1] = ZW'(list[j-1]);
+          end
+          th[(t*2+axis)*15+j-1] = longint'($signed(value.slice[t][axis][j-1]));
+        end
+      end
+    end
+  endfunction
+
   // Fill one RE: random bits everywhere, then the fields the sweep reads
   // Style 0 puts targets near lattice points, style 1 draws every field over its
   // whole format, and style 2 sits at the format limits.
@@ -197,6 +306,8 @@ module tb_lanes;
     longint c_arg[8];
     longint z0_arg[2];
     longint cost_arg[128];
+    longint th_all[60];
+    longint th_arg[30];
     longint metric[256];
 
     item = new();
@@ -306,6 +417,7 @@ module tb_lanes;
         end
       end
     end
+    make_thresholds(value, modulation, style, th_all);
     item.re = value;
 
     // Ask the reference model for both orderings
@@ -332,8 +444,11 @@ module tb_lanes;
           end
         end
       end
-      vol_dpi_sweep_metrics(nt, modulation, l_arg, dfe_arg, layer_arg, c_arg, z0_arg, cost_arg,
-                            metric);
+      for (int n = 0; n < 30; n++) begin
+        th_arg[n] = th_all[t*30+n];
+      end
+      vol_dpi_sweep_metrics_slice(nt, modulation, l_arg, dfe_arg, layer_arg, c_arg, z0_arg,
+                                  cost_arg, th_arg, metric);
       for (int g = 0; g < Grid; g++) begin
         item.metric[t*Grid+g] = metric[g];
       end
