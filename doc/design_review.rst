@@ -118,10 +118,14 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - Two-layer exact mode with a strong prior on the sliced layer: the slice
        picks the wrong level, and the LLR favours -1 by 11.0 where exact
        max-log favours +1 by 8.0.
-     - Not fixed. The slice ignores the prior of the sliced layer, as
-       specified. Listed in ``doc/known_issues.rst``.
-     - ``review_cases`` (``dv/python/check_review.py``) runs the case on the
-       model, which the RTL matches bit for bit, against exhaustive max-log.
+     - The slice compares the decision-feedback target with thresholds from
+       the lower envelope of the quadratic term plus the level costs of each
+       axis, prior included, so it finds the exact minimum over the sliced
+       layer. Without a priori input the thresholds are the midpoints.
+     - ``review_cases`` (``dv/python/check_review.py``) runs the case and 200
+       random REs with strong priors on the model against exhaustive max-log,
+       and ``tb_lanes`` and the top-level tests check the RTL against the
+       model bit for bit.
    * - R2-2
      - high
      - With a zero covariance the whitening gain undoes the N0 clamp, so LLRs

@@ -51,18 +51,8 @@ Failing tests
        1e-4 of the largest Gram entry, so the complement of the second layer is
        lost under it and floors at the loading. The reference model has the
        same arithmetic, so the RTL matches it bit for bit. A Newton step after
-       the table would remove the error.
-
-   * - ``review_cases``
-     - The directed case R2-1 of the design review (two-layer QPSK, gain 0.5
-       on the sliced layer, a prior of 20 on it, noise pulling the sample from
-       1.5 to 0.9) gives an extrinsic LLR of -16 on the bits of the reference
-       layer, where exact max-log gives +4. The decision-feedback slice ignores
-       the prior of the sliced layer, so the reference hypothesis that agrees
-       with the prior pays the full prior cost. The model and the RTL agree
-       bit for bit, because both follow the specified rule. The fix is a slice
-       against thresholds from the lower envelope of the quadratic term plus
-       the level costs of each axis.
+       the table would remove the error. The failure depends on the drawn
+       channels, and some seeds pass.
 
 Weaknesses
 ----------
@@ -73,11 +63,6 @@ Weaknesses
 
    * - Case
      - Reason
-   * - Exact mode with a strong prior on the sliced layer
-     - The decision-feedback slice ignores the prior of the sliced layer. With
-       two layers, a strong prior on the sliced layer can flip a correct LLR of
-       the reference layer (design review case R2-1). A slice against
-       prior-aware thresholds is the planned fix.
    * - Scaled channel saturation
      - ``Hs`` saturates when an entry's SNR reaches about 60 dB, which bends
        the decision regions. Software must keep ``N0_FLOOR`` high enough for
