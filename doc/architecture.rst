@@ -610,7 +610,8 @@ Once per group, ``vol_gram`` and ``vol_chol`` form::
     mcq2 = rnd(m * CQ2, 14)                        (U2.16)
     load = rnd(mcq2, 6)                            (S24.10)
 
-Per estimate, for ``r < NR`` and ``l < NT`` (other entries are zero)::
+Per estimate, for ``r < NR`` and ``k, l < NT`` (the entries of ``Hs`` and
+``G`` for other antennas and layers are zero, the loading included)::
 
     Hs(r,l) = sat(rnd(h(r,l) * CQ, 9 + e), 18)     per component, S11.7
     g_kk = sat(rnd(sum_r |Hs(r,k)|^2, 4) + load, 34)
