@@ -204,7 +204,7 @@ module vol_chbuf
   logic s1_half_q;
   vol_re_t s1_re_q;
   vol_grp_const_t s1_gconst_q;
-  vol_re_est_t out_q[OutDepth];
+  vol_re_est_t [OutDepth-1:0] out_q;
   logic [OutCntW-1:0] out_count_q;
   logic out_wr_q;
   logic out_rd_q;

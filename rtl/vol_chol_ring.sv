@@ -205,24 +205,25 @@ module vol_chol_ring
   // Context slots
   // ---------------------------------------------------------------------------
 
+  // Keep every per-slot array packed, so synthesis builds registers and no
+  // memory. The ring writes several slots in one cycle.
   logic [Slots-1:0] busy_q;
-  logic [StepW-1:0] step_q[Slots];
-  logic [StepW-1:0] nsteps_q[Slots];
-  logic [SeqW-1:0] seq_q[Slots];
-  logic [2:0] nt_q[Slots];
-  vol_mode_e mode_q[Slots];
-  logic [GW-1:0] load_q[Slots];
-  logic half_q[Slots];
-  logic [EstIdxW-1:0] est_q[Slots];
-  logic last_q[Slots];
-  meta_t meta_q[Slots];
-  mat_t gram_q[Slots];
-  logic signed [MatW-1:0] work_diag_q[Slots][MaxLayers];
-  logic signed [MatW-1:0] work_off_q[Slots][NumOff][2];
+  logic [Slots-1:0][StepW-1:0] step_q;
+  logic [Slots-1:0][StepW-1:0] nsteps_q;
+  logic [Slots-1:0][SeqW-1:0] seq_q;
+  logic [Slots-1:0][2:0] nt_q;
+  vol_mode_e [Slots-1:0] mode_q;
+  logic [Slots-1:0][GW-1:0] load_q;
+  logic [Slots-1:0] half_q;
+  logic [Slots-1:0][EstIdxW-1:0] est_q;
+  logic [Slots-1:0] last_q;
+  meta_t [Slots-1:0] meta_q;
+  mat_t [Slots-1:0] gram_q;
+  mat_t [Slots-1:0] work_q;
   mat_t work_cur;
-  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_q[Slots];
-  vol_factor_t [MaxOrders-1:0] fac_q[Slots];
-  logic [1:0][1:0][GW-1:0] dsave_q[Slots];
+  logic [Slots-1:0][MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_q;
+  vol_factor_t [Slots-1:0][MaxOrders-1:0] fac_q;
+  logic [Slots-1:0][1:0][1:0][GW-1:0] dsave_q;
 
   logic [SlotW-1:0] ptr_q;
   logic [SeqW-1:0] enter_seq_q;
@@ -259,14 +260,7 @@ module vol_chol_ring
     step_load = load_new ? in_load_i : load_q[ptr_q];
     info = step_info(step_mode, step_nt, step_index);
     gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_q[ptr_q];
-    for (int k = 0; k < MaxLayers; k++) begin
-      work_cur.diag[k] = work_diag_q[ptr_q][k];
-    end
-    for (int index = 0; index < NumOff; index++) begin
-      for (int part = 0; part < 2; part++) begin
-        work_cur.off[index][part] = work_off_q[ptr_q][index][part];
-      end
-    end
+    work_cur = work_q[ptr_q];
     work_src = info.reload ? permute(gram_src, order_layers(step_mode, step_nt, info.t)) : work_cur;
   end
 
@@ -646,14 +640,14 @@ module vol_chol_ring
       for (int upd = 0; upd < NumUpd; upd++) begin
         if (UpdA[upd] < s11_row_q) begin
           if (UpdA[upd] == UpdB[upd]) begin
-            work_diag_q[s11_slot_q][UpdA[upd]] <=
-                schur_sub(work_diag_q[s11_slot_q][UpdA[upd]], s11_upd_q[upd][0]);
+            work_q[s11_slot_q].diag[UpdA[upd]] <=
+                schur_sub(work_q[s11_slot_q].diag[UpdA[upd]], s11_upd_q[upd][0]);
           end else begin
             for (int part = 0; part < 2; part++) begin
-              work_off_q[s11_slot_q][lower_index(
+              work_q[s11_slot_q].off[lower_index(
                   int'(UpdA[upd]), int'(UpdB[upd])
               )][part] <= schur_sub(
-                  work_off_q[s11_slot_q][lower_index(
+                  work_q[s11_slot_q].off[lower_index(
                       int'(UpdA[upd]), int'(UpdB[upd])
                   )][part],
                   s11_upd_q[upd][part]
@@ -664,14 +658,7 @@ module vol_chol_ring
       end
     end
     if (issue && info.reload) begin
-      for (int k = 0; k < MaxLayers; k++) begin
-        work_diag_q[ptr_q][k] <= work_src.diag[k];
-      end
-      for (int index = 0; index < NumOff; index++) begin
-        for (int part = 0; part < 2; part++) begin
-          work_off_q[ptr_q][index][part] <= work_src.off[index][part];
-        end
-      end
+      work_q[ptr_q] <= work_src;
     end
   end
 

@@ -496,7 +496,8 @@ module vol_gram_prep
   // Output queue
   // ---------------------------------------------------------------------------
 
-  vol_gram_t out_mem_q[OutDepth];
+  vol_gram_t [OutDepth-1:0] out_mem_q;
+  vol_gram_t out_entry;
   logic [OutPtrW-1:0] out_wr_q;
   logic [OutPtrW-1:0] out_rd_q;
   logic [OutPtrW:0] out_count_q;
@@ -521,15 +522,20 @@ module vol_gram_prep
     end
   end
 
+  // Write the entry in one piece, so the queue is built as plain registers
+  always_comb begin
+    out_entry.half = asm_half_q;
+    out_entry.est = asm_est_q;
+    out_entry.last = asm_last_q;
+    out_entry.poisoned = asm_poisoned_q;
+    out_entry.hs = asm_hs_q;
+    out_entry.g_diag = asm_diag_d;
+    out_entry.g_off = asm_off_d;
+  end
+
   always_ff @(posedge clk_i) begin
     if (push) begin
-      out_mem_q[out_wr_q].half <= asm_half_q;
-      out_mem_q[out_wr_q].est <= asm_est_q;
-      out_mem_q[out_wr_q].last <= asm_last_q;
-      out_mem_q[out_wr_q].poisoned <= asm_poisoned_q;
-      out_mem_q[out_wr_q].hs <= asm_hs_q;
-      out_mem_q[out_wr_q].g_diag <= asm_diag_d;
-      out_mem_q[out_wr_q].g_off <= asm_off_d;
+      out_mem_q[out_wr_q] <= out_entry;
     end
   end
 

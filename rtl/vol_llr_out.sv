@@ -60,6 +60,19 @@ module vol_llr_out
     return (b < a) ? b : a;
   endfunction
 
+  // Reduce the first count values in pairs, four levels for sixteen values
+  function automatic logic [MetricW-1:0] min_tree(logic [MaxLevels-1:0][MetricW-1:0] values,
+                                                  int unsigned count);
+    logic [MaxLevels-1:0][MetricW-1:0] level;
+    level = values;
+    for (int unsigned span = 1; span < MaxLevels; span = span * 2) begin
+      for (int unsigned index = 0; index + span < count; index += 2 * span) begin
+        level[index] = min2(level[index], level[index+span]);
+      end
+    end
+    return level[0];
+  endfunction
+
   // Layer context that travels with the minima
   typedef struct packed {
     logic re_last;
@@ -146,20 +159,16 @@ module vol_llr_out
   end
 
   always_ff @(posedge clk_i) begin
-    logic [MetricW-1:0] least;
+    logic [MaxLevels-1:0][MetricW-1:0] column;
     for (int unsigned row = 0; row < Rows; row++) begin
-      least = final_metric_i[row*MaxLevels];
-      for (int unsigned col = 1; col < MaxLevels; col++) begin
-        least = min2(least, final_metric_i[row*MaxLevels+col]);
-      end
-      row_min_q[row] <= least;
+      row_min_q[row] <= min_tree(final_metric_i[row*MaxLevels+:MaxLevels], MaxLevels);
     end
     for (int unsigned col = 0; col < MaxLevels; col++) begin
-      least = final_metric_i[col];
-      for (int unsigned row = 1; row < Rows; row++) begin
-        least = min2(least, final_metric_i[row*MaxLevels+col]);
+      column = '0;
+      for (int unsigned row = 0; row < Rows; row++) begin
+        column[row] = final_metric_i[row*MaxLevels+col];
       end
-      col_min_q[col] <= least;
+      col_min_q[col] <= min_tree(column, Rows);
     end
     pass_last_q <= final_pass_i.last_pass;
     pass_index_q <= final_pass_i.pass;
