@@ -253,7 +253,7 @@ module vol_chol
   logic out_poisoned_q[OutDepth];
   logic [JobSeqW-1:0] out_jseq_q[OutDepth];
   logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] out_hs_q[OutDepth];
-  vol_factor_t [MaxOrders-1:0] out_fac_q[OutDepth];
+  vol_factor_t [OutDepth-1:0][MaxOrders-1:0] out_fac_q;
   logic [1:0][KappaW-1:0] out_kappa_q[OutDepth];
   logic [1:0][1:0][DfeW-1:0] out_dfe_q[OutDepth];
   logic [1:0][IsqW-1:0] out_winv_m_q[OutDepth];

@@ -100,7 +100,7 @@ module vol_llr_cost
   logic [SlotW-1:0] tail_q;
   logic [Slots-1:0] done_q;
   held_t [Slots-1:0] held_q;
-  vol_slice_tab_t slice_q[Slots];
+  vol_slice_tab_t [Slots-1:0] slice_q;
 
   assign need_prior = re_i.re.tok.job.apriori_en;
   assign inputs_ok = re_valid_i && (!need_prior || prior_valid_i);
