@@ -119,8 +119,12 @@ module vol_gram_prep
     return GW'(rounded);
   endfunction
 
+  // Widen nt through an unsigned variable. Verilator -O2 inlines int'(nt) * (int'(nt) + 1)
+  // as a 3-bit signed multiply, which gives 10 pairs at NT = 3 and 6 at NT = 4.
   function automatic logic [PairIdxW-1:0] pair_count(logic [2:0] nt);
-    return PairIdxW'((int'(nt) * (int'(nt) + 1)) >> 1);
+    int unsigned layers;
+    layers = 32'(nt);
+    return PairIdxW'((layers * (layers + 1)) >> 1);
   endfunction
 
   // ---------------------------------------------------------------------------
