@@ -65,13 +65,13 @@ test-units: $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,t-$(t)-sim t
 TOP_F := dv/tb/tb.f
 TOP_VL := $(BUILD)/tb_top_vl
 
-t-tb-top-sim: $(LOGS)/expected.txt
+t-tb_top-sim: $(LOGS)/expected.txt
 	$(call run_test,tb_top_sim,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED)))
 
-t-tb-top-random: $(LOGS)/expected.txt
+t-tb_top-random: $(LOGS)/expected.txt
 	$(call run_test,tb_top_random,$(call sim_run_random,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),vol_top,+seed=$(SEED)))
 
-t-tb-top-verilator: $(LOGS)/expected.txt
+t-tb_top-verilator: $(LOGS)/expected.txt
 	$(call run_test,tb_top_verilator,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) lib \
 		&& $(VERILATOR_SIM) --timescale 1ns/1ps -f $(TOP_F) $(abspath $(MODEL_BUILD))/libvol_model.a -LDFLAGS -lm \
 		--top-module tb --Mdir $(TOP_VL) -o tb && $(TOP_VL)/tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2)
@@ -79,4 +79,4 @@ t-tb-top-verilator: $(LOGS)/expected.txt
 t-tb-throughput: $(LOGS)/expected.txt
 	$(call run_test,tb_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=throughput))
 
-test-top: t-tb-top-sim t-tb-top-random t-tb-top-verilator t-tb-throughput
+test-top: t-tb_top-sim t-tb_top-random t-tb_top-verilator t-tb-throughput
