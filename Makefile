@@ -21,7 +21,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign u
 	--x-initial-edge \
 	-O2 -j $(JOBS) -CFLAGS -O1
 
-.PHONY: all check-tools lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
+.PHONY: all check-tools mutants mutants-equivalence lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top
 
 all: lint test elab
@@ -94,6 +94,24 @@ test:
 	@mkdir -p $(LOGS)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-header test-model test-python test-units test-top
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
+
+# ---------------------------------------------------------------------------
+# Mutants: deliberate test bugs applied to copies, outside the per-landing tests
+# ---------------------------------------------------------------------------
+
+MUTANT_UNITS ?= csr seq dma ingest gram chol chbuf mf trellis sweep llr mon
+
+mutants:
+	@echo "mutants: units $(MUTANT_UNITS)"
+	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run --units $(MUTANT_UNITS) \
+		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt
+
+mutants-equivalence:
+	@echo "mutants: equivalence of m29"
+	@mkdir -p $(BUILD)/eqy_m29
+	cp rtl/vol_chol_post.sv $(BUILD)/eqy_m29/gold.sv
+	sed 's/rounded > PivProdW/rounded >= PivProdW/' rtl/vol_chol_post.sv > $(BUILD)/eqy_m29/gate.sv
+	cd $(BUILD)/eqy_m29 && eqy -f ../../dv/mutants/m29.eqy
 
 clean:
 	rm -rf $(BUILD)

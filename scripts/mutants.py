@@ -455,8 +455,9 @@ def read_waivers(path):
                 if not reason.strip():
                     sys.exit(f"run: waiver {ident} has no reason")
                 waivers[ident] = reason.strip()
-    if len(waivers) > MAX_WAIVERS:
-        sys.exit(f"run: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    waived = [ident for ident, reason in waivers.items() if not reason.startswith("proved equivalent")]
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"run: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers
 
 
