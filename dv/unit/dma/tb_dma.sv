@@ -7,6 +7,7 @@ module tb_dma;
   localparam int MaxOutstanding = 16;
   localparam longint unsigned PageBytes = 4096;
   localparam int unsigned IdleTimeout = 200000;
+  localparam int PairRounds = 40;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -37,6 +38,13 @@ module tb_dma;
   int lat_min = 10;
   int lat_max = 10;
   bit pace_mode = 1'b0;
+
+  // Hold error beats and write responses
+  bit pair_mode = 1'b0;
+  int unsigned r_free_at = '1;
+  int unsigned b_free_at = '1;
+  bit r_held;
+  bit b_held;
 
   int fails;
   int test_fails;
@@ -197,6 +205,9 @@ module tb_dma;
 
       // Retire the beat taken this cycle
       if (axi_rsp.r_valid && axi_req.r_ready) begin
+        if (axi_rsp.r_resp[1]) begin
+          note_rd_error((ar_q[0].addr >> 5) + longint'(r_beat), ar_q[0].addr);
+        end
         if (axi_rsp.r_last) begin
           void'(ar_q.pop_front());
           r_beat = 0;
@@ -208,12 +219,16 @@ module tb_dma;
 
       // Present the next beat, erroring where a test asked for it
       if (!(axi_rsp.r_valid && !axi_req.r_ready)) begin
+        r_held = 1'b0;
         if (ar_q.size() > 0 && cycle >= ar_q[0].ready && chance(r_valid_pct)) begin
           longint unsigned beat_index;
           beat_index = (ar_q[0].addr >> 5) + longint'(r_beat);
-          axi_rsp.r_valid <= 1'b1;
+          r_held = pair_mode && rd_err_inject.exists(beat_index) && cycle < r_free_at;
+          axi_rsp.r_valid <= !r_held;
           axi_rsp.r_last  <= r_beat == ar_q[0].len;
-          if (rd_err_inject.exists(beat_index)) begin
+          if (r_held) begin
+            axi_rsp.r_resp <= AxiRespOkay;
+          end else if (rd_err_inject.exists(beat_index)) begin
             axi_rsp.r_resp <= rd_err_inject[beat_index];
             axi_rsp.r_data <= {8{32'hDEAD_BEEF}};
             rd_err_inject.delete(beat_index);
@@ -235,6 +250,7 @@ module tb_dma;
 
   typedef struct {
     longint unsigned addr;
+    int len;
     logic [1:0] resp;
     int unsigned ready;
   } bresp_t;
@@ -296,6 +312,7 @@ module tb_dma;
           if (axi_req.w_last) begin
             bresp_t response;
             response.addr = aw_q[0].addr;
+            response.len  = aw_q[0].len;
             response.resp = AxiRespOkay;
             if (wr_err_inject.exists(aw_q[0].addr >> 5)) begin
               response.resp = wr_err_inject[aw_q[0].addr>>5];
@@ -317,11 +334,14 @@ module tb_dma;
 
       // Return responses in order
       if (axi_rsp.b_valid && axi_req.b_ready) begin
+        note_wr_response(b_q[0].addr, b_q[0].len, axi_rsp.b_resp);
         void'(b_q.pop_front());
       end
       if (!(axi_rsp.b_valid && !axi_req.b_ready)) begin
+        b_held = 1'b0;
         if (b_q.size() > 0 && cycle >= b_q[0].ready && chance(b_valid_pct)) begin
-          axi_rsp.b_valid <= 1'b1;
+          b_held = pair_mode && cycle < b_free_at;
+          axi_rsp.b_valid <= !b_held;
           axi_rsp.b_resp  <= b_q[0].resp;
         end else begin
           axi_rsp.b_valid <= 1'b0;
@@ -523,6 +543,131 @@ module tb_dma;
         end else begin
           wr_open.delete(found);
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event scoreboard
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    vol_dma_evt_t evt;
+    int unsigned  cycle;
+  } exp_evt_t;
+
+  typedef struct {
+    logic [3:0] jseq;
+    vol_wr_kind_e kind;
+    longint unsigned first_beat;
+    longint unsigned last_beat;
+  } cmd_span_t;
+
+  bit evt_strict;
+  exp_evt_t exp_evt[$];
+  cmd_span_t cmd_spans[$];
+  logic [3:0] rd_err_job[longint unsigned];
+  bit job_poisoned[16];
+  int unsigned events_checked;
+  int unsigned same_cycle_pairs;
+
+  // Put read events first
+  function automatic void expect_event(vol_dma_evt_t want);
+    int pos;
+    pos = exp_evt.size();
+    foreach (exp_evt[i]) begin
+      if (exp_evt[i].cycle == cycle && exp_evt[i].evt.rd_err != want.rd_err) same_cycle_pairs++;
+    end
+    while (want.rd_err && pos > 0) begin
+      if (exp_evt[pos-1].cycle != cycle || exp_evt[pos-1].evt.rd_err) break;
+      pos--;
+    end
+    exp_evt.insert(pos, '{evt: want, cycle: cycle});
+  endfunction
+
+  // Expect first read error report
+  function automatic void note_rd_error(longint unsigned beat_index, longint unsigned burst_addr);
+    vol_dma_evt_t want;
+    logic [3:0] jseq;
+    if (!evt_strict) return;
+    if (!rd_err_job.exists(beat_index)) begin
+      fail($sformatf("read error on beat %h that no job owns", beat_index * 32));
+      return;
+    end
+    jseq = rd_err_job[beat_index];
+    rd_err_job.delete(beat_index);
+    if (job_poisoned[jseq]) return;
+    job_poisoned[jseq] = 1'b1;
+    want = '0;
+    want.jseq = jseq;
+    want.rd_err = 1'b1;
+    want.addr = burst_addr;
+    expect_event(want);
+  endfunction
+
+  // Expect completions and first errors
+  function automatic void note_wr_response(longint unsigned burst_addr, int len, logic [1:0] resp);
+    vol_dma_evt_t want;
+    longint unsigned beat_index;
+    int found;
+    bit cmd_last;
+    bit report;
+    if (!evt_strict) return;
+    beat_index = burst_addr >> 5;
+    found = -1;
+    foreach (cmd_spans[i]) begin
+      if (beat_index >= cmd_spans[i].first_beat && beat_index <= cmd_spans[i].last_beat) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("write response for %h that no command owns", burst_addr));
+      return;
+    end
+    cmd_last = beat_index + longint'(len) == cmd_spans[found].last_beat;
+    report = resp[1] && (cmd_spans[found].kind == WrStatus || !job_poisoned[cmd_spans[found].jseq]);
+    want = '0;
+    want.jseq = cmd_spans[found].jseq;
+    want.wr_err = report;
+    want.wr_done = cmd_last;
+    want.wr_kind = cmd_spans[found].kind;
+    want.addr = burst_addr;
+    if (resp[1] && cmd_spans[found].kind == WrLlr) job_poisoned[want.jseq] = 1'b1;
+    if (cmd_last && cmd_spans[found].kind == WrStatus) job_poisoned[want.jseq] = 1'b0;
+    if (cmd_last) cmd_spans.delete(found);
+    if (cmd_last || report) expect_event(want);
+  endfunction
+
+  function automatic string evt_text(vol_dma_evt_t item);
+    return $sformatf(
+        "job %0d rd_err %0b wr_err %0b wr_done %0b kind %0d addr %h",
+        item.jseq,
+        item.rd_err,
+        item.wr_err,
+        item.wr_done,
+        item.wr_kind,
+        item.addr
+    );
+  endfunction
+
+  // Match events in expected order
+  always @(posedge clk) begin
+    if (rst_n && evt_valid && evt_strict) begin
+      if (exp_evt.size() == 0) begin
+        fail($sformatf("event with none expected: %s", evt_text(evt)));
+      end else begin
+        exp_evt_t head;
+        vol_dma_evt_t want;
+        bit differs;
+        head = exp_evt.pop_front();
+        want = head.evt;
+        differs = evt.jseq !== want.jseq || evt.rd_err !== want.rd_err
+            || evt.wr_err !== want.wr_err || evt.wr_done !== want.wr_done;
+        if (!want.rd_err && evt.wr_kind !== want.wr_kind) differs = 1'b1;
+        if ((want.rd_err || want.wr_err) && evt.addr !== want.addr) differs = 1'b1;
+        if (differs) fail($sformatf("event %s, expected %s", evt_text(evt), evt_text(want)));
+        events_checked++;
       end
     end
   end
@@ -1003,6 +1148,210 @@ module tb_dma;
     end_test("status error");
   endtask
 
+  typedef struct {
+    logic [3:0] jseq;
+    vol_wr_kind_e kind;
+    longint unsigned addr;
+    int beats;
+    logic [1:0] resp;
+  } pair_write_t;
+
+  // Take a fresh job
+  function automatic logic [3:0] take_job(ref logic [3:0] free_jobs[$], input bit may_fail);
+    logic [3:0] jseq;
+    jseq = free_jobs.pop_front();
+    job_may_fail[jseq] = may_fail;
+    err_seen[jseq] = 1'b0;
+    for (int k = 0; k < NumStreams; k++) seen_poison[k][jseq] = 1'b0;
+    return jseq;
+  endfunction
+
+  function automatic logic [1:0] pick_error();
+    return chance(50) ? AxiRespSlverr : AxiRespDecerr;
+  endfunction
+
+  task automatic test_event_pairs();
+    logic [3:0] free_jobs[$];
+    logic [3:0] pending  [$];
+    begin_test("read errors and write completions in the same cycle");
+    exp_evt.delete();
+    cmd_spans.delete();
+    rd_err_job.delete();
+    events_checked   = 0;
+    same_cycle_pairs = 0;
+    for (int j = 0; j < 16; j++) begin
+      job_poisoned[j] = 1'b0;
+      free_jobs.push_back(4'(j));
+    end
+    free_jobs.shuffle();
+    evt_strict = 1'b1;
+    pair_mode  = 1'b1;
+
+    for (int round = 0; round <= PairRounds; round++) begin
+      logic [3:0] closing[$];
+      logic [3:0] clean[$];
+      pair_write_t writes[$];
+      longint unsigned rd_base;
+      longint unsigned wr_base;
+      int errors;
+      int clean_jobs;
+      int r_skew;
+      int b_skew;
+      int unsigned start;
+
+      set_knobs($urandom_range(100, 60), $urandom_range(8, 2), $urandom_range(30, 8));
+      r_valid_pct = 100;
+      b_valid_pct = 100;
+      rd_base = 64'h0900_0000 + longint'(round) * 64'h1_0000;
+      wr_base = 64'h0980_0000 + longint'(round) * 64'h1_0000;
+
+      // Close last round's poisoned jobs
+      closing = pending;
+      pending.delete();
+      foreach (closing[i]) begin
+        writes.push_back('{jseq: closing[i], kind: WrStatus,
+                         addr: wr_base + 64'hF000 + longint'(i) * 32, beats: 1,
+                         resp: chance(10) ? pick_error() : AxiRespOkay});
+      end
+
+      // Drain the final status writes
+      if (round == PairRounds) begin
+        pair_mode = 1'b0;
+        foreach (writes[i]) begin
+          cmd_spans.push_back('{jseq: writes[i].jseq, kind: WrStatus,
+                              first_beat: writes[i].addr >> 5, last_beat: writes[i].addr >> 5});
+          push_status(writes[i].jseq, writes[i].addr);
+          if (writes[i].resp != AxiRespOkay) wr_err_inject[writes[i].addr>>5] = writes[i].resp;
+        end
+        wait_idle("last status writes");
+        check_writes();
+        foreach (closing[i]) free_jobs.push_back(closing[i]);
+        break;
+      end
+
+      // Fail one read per job
+      errors = $urandom_range(3, 1);
+      for (int i = 0; i < errors; i++) begin
+        logic [3:0] jseq;
+        longint unsigned addr;
+        longint unsigned error_beat;
+        int bytes;
+        jseq  = take_job(free_jobs, 1'b1);
+        bytes = $urandom_range(96, 1);
+        addr  = rd_base + longint'(i) * 64'h2000 + longint'($urandom_range(31, 0));
+        if (chance(25)) addr += 64'h0FC0;
+        error_beat =
+            longint'($urandom_range(int'((addr + longint'(bytes) - 1) >> 5), int'(addr >> 5)));
+        rd_err_inject[error_beat] = pick_error();
+        rd_err_job[error_beat] = jseq;
+        push_read($urandom_range(NumStreams - 1, 0), jseq, addr, bytes, $urandom_range(32, 1));
+        pending.push_back(jseq);
+      end
+
+      // Add clean jobs' writes and reads
+      clean_jobs = $urandom_range(2, 1);
+      for (int i = 0; i < clean_jobs; i++) begin
+        logic [3:0] jseq;
+        longint unsigned addr;
+        jseq = take_job(free_jobs, 1'b0);
+        clean.push_back(jseq);
+        addr = wr_base + 64'h4000 + longint'(i) * 64'h2000;
+        if (chance(30)) addr += (128 - longint'($urandom_range(8, 1))) * 32;
+        else addr += longint'($urandom_range(16, 0)) * 32;
+        writes.push_back('{jseq: jseq, kind: WrLlr, addr: addr, beats: $urandom_range(20, 1),
+                         resp: AxiRespOkay});
+        if (chance(30)) begin
+          writes.push_back('{jseq: jseq, kind: WrStatus,
+                           addr: wr_base + 64'hE000 + longint'(i) * 32, beats: 1,
+                           resp: AxiRespOkay});
+        end
+        if (chance(50)) begin
+          addr = rd_base + 64'h8000 + longint'(i) * 64'h1000 + longint'($urandom_range(63, 0));
+          push_read($urandom_range(NumStreams - 1, 0), jseq, addr, $urandom_range(128, 1),
+                    $urandom_range(32, 1));
+        end
+      end
+
+      // Fail a single-burst LLR write
+      if (chance(35)) begin
+        logic [3:0] jseq;
+        jseq = take_job(free_jobs, 1'b1);
+        writes.push_back('{jseq: jseq, kind: WrLlr, addr: wr_base + 64'hC000,
+                         beats: $urandom_range(16, 1), resp: pick_error()});
+        pending.push_back(jseq);
+      end
+
+      // Issue writes in random order
+      writes.shuffle();
+      foreach (writes[i]) begin
+        cmd_spans.push_back('{jseq: writes[i].jseq, kind: writes[i].kind,
+                            first_beat: writes[i].addr >> 5,
+                            last_beat: (writes[i].addr >> 5) + longint'(writes[i].beats) - 1});
+        if (writes[i].kind == WrStatus) push_status(writes[i].jseq, writes[i].addr);
+        else push_write(writes[i].jseq, writes[i].addr, writes[i].beats);
+        if (writes[i].resp != AxiRespOkay) wr_err_inject[writes[i].addr>>5] = writes[i].resp;
+      end
+
+      // Release held beat and response
+      start = cycle;
+      while (!(r_held && b_held)) begin
+        @(posedge clk);
+        if (cycle - start > 5000) begin
+          fail($sformatf("round %0d: no error beat and response held together", round));
+          break;
+        end
+      end
+      repeat (24) @(posedge clk);
+      r_skew = $urandom_range(3, 0);
+      b_skew = chance(60) ? r_skew : $urandom_range(3, 0);
+      r_free_at = cycle + 2 + r_skew;
+      b_free_at = cycle + 2 + b_skew;
+      wait_idle("event pairs");
+      r_free_at = '1;
+      b_free_at = '1;
+      check_writes();
+
+      // Check nothing left open
+      if (exp_evt.size() != 0) begin
+        string first;
+        first = evt_text(exp_evt[0].evt);
+        fail($sformatf("round %0d: %0d events missing, first %s", round, exp_evt.size(), first));
+        exp_evt.delete();
+      end
+      if (cmd_spans.size() != 0 || rd_err_job.size() != 0) begin
+        fail($sformatf(
+             "round %0d: %0d writes and %0d error beats left",
+             round,
+             cmd_spans.size(),
+             rd_err_job.size()
+             ));
+        cmd_spans.delete();
+        rd_err_job.delete();
+      end
+      if (round % 8 == 7) begin
+        $display("[%0d] tb_dma: round %0d, %0d events checked, %0d same-cycle pairs", cycle,
+                 round + 1, events_checked, same_cycle_pairs);
+      end
+      foreach (clean[i]) free_jobs.push_back(clean[i]);
+      foreach (closing[i]) free_jobs.push_back(closing[i]);
+
+      // Stop after a failed round
+      if (fails != test_fails) begin
+        $display("[%0d] tb_dma: stopping after round %0d", cycle, round + 1);
+        break;
+      end
+    end
+
+    evt_strict = 1'b0;
+    pair_mode  = 1'b0;
+    $display("[%0d] tb_dma: %0d events checked, %0d same-cycle pairs", cycle, events_checked,
+             same_cycle_pairs);
+    if (same_cycle_pairs < PairRounds / 2) begin
+      fail($sformatf("only %0d same-cycle pairs in %0d rounds", same_cycle_pairs, PairRounds));
+    end
+    end_test("same-cycle events");
+  endtask
+
   task automatic test_pace();
     int unsigned span;
     begin_test("sample and prior streams at 4 cycles per RE, 100-cycle latency");
@@ -1099,6 +1448,7 @@ module tb_dma;
     test_write_error();
     test_double_error();
     test_status_error();
+    test_event_pairs();
     test_pace();
     test_full_rate();
     test_reset();
