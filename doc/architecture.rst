@@ -595,8 +595,8 @@ channel mantissa::
 
 When ``p = 0`` or ``(e_n, m_n) < (e_f, m_f)`` in lexicographic order, the
 noise level is clamped to ``(m, e) = (m_f, e_f)`` and the group is flagged and
-counted. Otherwise ``(m, e) = (m_n, e_n)``. Because ``N0_FLOOR >= 1`` (1/256
-LSB squared) and the covariance fits 16 bits, ``e`` stays within -4 to 16.
+counted. Otherwise ``(m, e) = (m_n, e_n)``. Because ``N0_FLOOR`` is at least
+1024 squared LSBs and the covariance fits 16 bits, ``e`` stays within 5 to 16.
 
 In this release the whitening matrix is the identity. The noise covariance
 off-diagonal entries are read and ignored. ``doc/known_issues.rst`` lists the
@@ -617,8 +617,9 @@ Per estimate, for ``r < NR`` and ``k, l < NT`` (the entries of ``Hs`` and
     g_kk = sat(rnd(sum_r |Hs(r,k)|^2, 4) + load, 34)
     g_kl = sat(rnd(sum_r conj(Hs(r,k)) * Hs(r,l), 4), 34)    k < l, per part
 
-``Hs`` saturates when ``|h| c_q / sqrt(N0)`` reaches 1024, that is at an
-entry SNR of about 60 dB. Software keeps ``N0_FLOOR`` high enough to avoid it.
+``Hs`` never saturates, because the hardware minimum of ``N0_FLOOR`` (1024
+squared LSBs) keeps ``e >= 5`` and ``|h| c_q 2^-e`` below 1024 for every
+16-bit mantissa.
 
 Per RE, with the aligned samples ``y(r)``::
 

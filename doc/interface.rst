@@ -331,8 +331,8 @@ Registers
    * - 0x018
      - ``N0_FLOOR``
      - RW
-     - 0x000100
-     - Bits 23:0, U16.8, least noise level in squared channel LSBs. Minimum 1.
+     - 0x040000
+     - Bits 23:0, U16.8, least noise level in squared channel LSBs. Minimum 0x040000 (1024).
    * - 0x01C
      - ``COV_LOAD``
      - RW
@@ -514,7 +514,11 @@ are sampled when a job leaves the queue, so a change applies to later jobs
 only. ``N0_FLOOR`` and ``COV_LOAD`` have hardware minimums above zero, because
 a zero noise level or loading leaves the noise normalization undefined. A
 write that would store a value below the minimum stores the minimum instead
-(1 for ``N0_FLOOR``, 16 for ``COV_LOAD``, that is 1/256 and 2^-12). A sample
+(0x040000 for ``N0_FLOOR``, 16 for ``COV_LOAD``, that is 1024 squared channel
+LSBs and 2^-12). The minimum of ``N0_FLOOR`` keeps the scaled channel of the
+Architecture document below its saturation for every channel mantissa, so you
+should scale the channel estimates by their block exponent to use most of the
+16-bit range: the floor then sits about 60 dB below a full-scale entry. A sample
 component clips when its mantissa magnitude is at least ``CLIP_LEVEL``, and
 -32768 always clips.
 

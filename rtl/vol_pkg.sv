@@ -129,7 +129,7 @@ package vol_pkg;
   localparam int unsigned PivotFloorW = 16;  // U8.8
 
   // Hardware minimums of the robustness registers
-  localparam logic [N0FloorW-1:0] N0FloorMin = 24'd1;
+  localparam logic [N0FloorW-1:0] N0FloorMin = 24'h040000;
   localparam logic [DeltaW-1:0] DeltaMin = 16'd16;
 
   // Constellation constants per modulation: c_q, c_q^2 and 1/c_q^2
@@ -272,7 +272,7 @@ package vol_pkg;
 
   // Reset values of the global registers
   localparam logic [PivotFloorW-1:0] PivotFloorReset = 16'h0000;
-  localparam logic [N0FloorW-1:0] N0FloorReset = 24'h000100;
+  localparam logic [N0FloorW-1:0] N0FloorReset = 24'h040000;
   localparam logic [DeltaW-1:0] DeltaReset = 16'h0400;
   localparam logic [14:0] ClipLevelReset = 15'h7FFF;
   localparam logic [2:0] ClipShiftReset = 3'd1;

@@ -48,11 +48,11 @@
 #define VOL_REG_JOB_PUSH 0x150u
 
 /* Identifier, reset values and hardware minimums */
-#define VOL_N0_FLOOR_MIN 0x1u
+#define VOL_N0_FLOOR_MIN 0x40000u
 #define VOL_DELTA_MIN 0x10u
 #define VOL_ID_VALUE 0x564F4C01u
 #define VOL_PIVOT_FLOOR_RESET 0x0u
-#define VOL_N0_FLOOR_RESET 0x100u
+#define VOL_N0_FLOOR_RESET 0x40000u
 #define VOL_DELTA_RESET 0x400u
 #define VOL_CLIP_LEVEL_RESET 0x7FFFu
 #define VOL_CLIP_SHIFT_RESET 0x1u

@@ -88,7 +88,7 @@ class Job:
         self.q = bits_per_symbol(mod)
         self.groups = (nsc + 47) // 48
         self.pivot_floor = 0
-        self.n0_floor = 1
+        self.n0_floor = 0x40000
         self.clip_level = 0x7FFF
         self.clip_shift = 1
         self.h = np.zeros((nsc >> density, nr, nt), dtype=np.complex128)
