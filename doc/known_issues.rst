@@ -30,9 +30,10 @@ Features not built
        ``delta`` with a flag and the ``CNT_WHITEN`` counter.
    * - Layer pivots at three and four layers
      - Specified and computed for ``NT <= 2`` only.
-   * - Coverage, formal proofs, mutants, layout
-     - The ``coverage``, ``formal``, ``mutants``, ``synth`` and ``pnr`` make
-       targets do not exist yet.
+   * - Coverage, formal proofs, layout
+     - The ``coverage``, ``formal`` and ``pnr`` make targets do not exist yet,
+       so line and branch coverage, the proofs and the routed layout with its
+       equivalence check have not been run.
 
 Failing tests
 -------------
@@ -53,6 +54,21 @@ Failing tests
        same arithmetic, so the RTL matches it bit for bit. A Newton step after
        the table would remove the error. The failure depends on the drawn
        channels, and some seeds pass.
+   * - ``tb_outer_points``
+     - At two layers, 256-QAM, orthogonal columns and the SNR just below the
+       one where an MMSE bias would move outer points inward (per-layer
+       ``|h|^2/N0`` of 6.9), a few bits of noise-free outer points get an LLR
+       of 0 or +1 where the double-precision path gives about -3.5 (output
+       units at ``LLR_SCALE`` 15). The RTL and the model agree bit for bit, so
+       the fixed-point rules set the limit. The bits concerned are the least
+       reliable ones of the axis, and the error is about 0.25 in natural LLR
+       units. The test runs with seed 3, where it fails.
+   * - ``tb_malformed_timing``
+     - A malformed job between two good jobs delays the third job by about
+       70 cycles against a good-good stream, when the first job is short and
+       the third job has several groups (seed 5: ``CYCLES`` 863 against 790).
+       The sequencer takes the malformed job at a cost to the next job's
+       schedule, which the specification rules out.
 
 Weaknesses
 ----------
@@ -63,7 +79,19 @@ Weaknesses
 
    * - Case
      - Reason
-   * - Scaled channel saturation
-     - ``Hs`` saturates when an entry's SNR reaches about 60 dB, which bends
-       the decision regions. Software must keep ``N0_FLOOR`` high enough for
-       the channel's scale.
+   * - Channel resolution at 256-QAM with a priori input
+     - On two-layer 256-QAM jobs with a priori input, about 2% of the LLRs
+       differ by more than 2 from the double-precision path of the model
+       (``test_model`` allows 4%). The S11.7 format of the scaled channel
+       causes it: three more fraction bits remove the difference in a trial
+       copy of the model.
+   * - Dynamic range of the noise floor
+     - The hardware minimum of ``N0_FLOOR`` (1024 squared LSBs) keeps the
+       scaled channel from saturating, but it caps the entry SNR at about
+       60 dB below a full-scale channel mantissa. Channel estimates that use
+       only a few bits of their mantissa lose SNR to the floor.
+   * - Timing margin
+     - ``make synth`` meets 320 MHz by the synthesis tool's layout estimate
+       (104 ps to spare), but the slack with ideal clocks and unbuffered wide
+       nets is -372 ps. Only place and route can settle it, and ``make pnr``
+       does not exist yet.

@@ -3,7 +3,7 @@
 MODEL_BUILD := $(BUILD)/model
 comma := ,
 UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,$(t)_sim $(t)_verilator) chol_accuracy
-TOP_TESTS := tb_top_sim tb_top_random tb_top_verilator tb_throughput
+TOP_TESTS := tb_top_sim tb_top_random tb_top_verilator tb_throughput tb_outer_points tb_malformed_timing
 ALL_TESTS := reg_header test_model python_checks review_cases $(UNIT_TESTS) $(TOP_TESTS)
 
 # Run one test command into its log and record the exit status
@@ -79,4 +79,11 @@ t-tb_top-verilator: $(LOGS)/expected.txt
 t-tb-throughput: $(LOGS)/expected.txt
 	$(call run_test,tb_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=throughput))
 
-test-top: t-tb_top-sim t-tb_top-random t-tb_top-verilator t-tb-throughput
+t-tb-outer-points: $(LOGS)/expected.txt
+	$(call run_test,tb_outer_points,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,3,+seed=3 +test=outer_points))
+
+t-tb-malformed-timing: $(LOGS)/expected.txt
+	$(call run_test,tb_malformed_timing,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,5,+seed=5 +test=malformed_timing))
+
+test-top: t-tb_top-sim t-tb_top-random t-tb_top-verilator t-tb-throughput t-tb-outer-points \
+	t-tb-malformed-timing

@@ -91,7 +91,7 @@ module tb;
   string group = "tb";
 
   int unsigned glob_pivot_floor = 0;
-  int unsigned glob_n0_floor = 'h100;
+  int unsigned glob_n0_floor = N0FloorReset;
   int unsigned glob_cov_load = 'h400;
   int unsigned glob_clip_level = 'h7FFF;
   int unsigned glob_clip_shift = 1;
@@ -173,7 +173,7 @@ module tb;
     status_seen = 0;
     disarm_errors();
     glob_pivot_floor = 0;
-    glob_n0_floor = 'h100;
+    glob_n0_floor = N0FloorReset;
     glob_cov_load = 'h400;
     glob_clip_level = 'h7FFF;
     glob_clip_shift = 1;
@@ -197,11 +197,17 @@ module tb;
     mem_cfg.valid_percent = ready_percent;
     mem_cfg.latency_min = 2;
     mem_cfg.latency_max = latency_max;
+    mem_cfg.write_extra_min = 0;
+    mem_cfg.write_extra_max = 0;
+    mem_cfg.b_percent = 0;
   endtask
 
   task automatic set_mem_fixed(input int latency);
     mem_cfg.fixed = 1;
     mem_cfg.fixed_latency = latency;
+    mem_cfg.write_extra_min = 0;
+    mem_cfg.write_extra_max = 0;
+    mem_cfg.b_percent = 0;
   endtask
 
   // Write the global registers, keeping the value that the block stores
@@ -210,7 +216,7 @@ module tb;
                              input int unsigned clip_shift);
     glob_pivot_floor = pivot_floor & 'hFFFF;
     glob_n0_floor = n0_floor & 'hFF_FFFF;
-    if (glob_n0_floor < 1) glob_n0_floor = 1;
+    if (glob_n0_floor < N0FloorMin) glob_n0_floor = N0FloorMin;
     glob_cov_load = cov_load & 'hFFFF;
     if (glob_cov_load < 16) glob_cov_load = 16;
     glob_clip_level = clip_level & 'h7FFF;
@@ -285,11 +291,18 @@ module tb;
           lo: job.llr_addr,
           hi: job.llr_addr + longint'(job.llr_area),
           tag: job.tag,
-          status: 0
+          status: 0,
+          default: 0
       };
       if (job.exp_code == 0) regions.push_back(area);
       if (job.status_addr[4:0] == 0) begin
-        area = '{lo: job.status_addr, hi: job.status_addr + 32, tag: job.tag, status: 1};
+        area = '{
+            lo: job.status_addr,
+            hi: job.status_addr + 32,
+            tag: job.tag,
+            status: 1,
+            default: 0
+        };
         regions.push_back(area);
       end
       model_job(job);
@@ -482,7 +495,7 @@ module tb;
             status_done_addr[status_seen] == job.status_addr;
         check(group, in_order, $sformatf("tag %0d: status record out of order", job.tag));
         status_seen++;
-        check_status(job, job.exp_code < 2);
+        if (!job.status_error) check_status(job, job.exp_code < 2);
       end
       if (job.exp_code == 0) check_llrs(job, 0);
       else if (job.exp_code == 2 || job.exp_code == 3) check_llrs(job, 1);
@@ -496,6 +509,9 @@ module tb;
       end
       if (check_log && job.exp_code != 0) begin
         expect_elog(job.tag, job.exp_code, job.exp_field, job.exp_code == 1 ? 0 : job.err_addr);
+      end
+      if (check_log && job.status_error) begin
+        expect_elog(job.tag, 4, 0, job.status_addr);
       end
     end
     if (check_log) begin
@@ -604,7 +620,7 @@ module tb;
     expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
     expect_reg(RegIrqEnable, 0, "IRQ_ENABLE");
     expect_reg(RegPivotFloor, 0, "PIVOT_FLOOR");
-    expect_reg(RegN0Floor, 32'h100, "N0_FLOOR");
+    expect_reg(RegN0Floor, 32'(N0FloorReset), "N0_FLOOR");
     expect_reg(RegCovLoad, 32'h400, "COV_LOAD");
     expect_reg(RegClipLevel, 32'h7FFF, "CLIP_LEVEL");
     expect_reg(RegClipShift, 1, "CLIP_SHIFT");
@@ -648,9 +664,11 @@ module tb;
     // Check the hardware minimums
     $display("[%0d] hardware minimums", cycle);
     apb_write(RegN0Floor, 32'h0);
-    expect_reg(RegN0Floor, 32'h1, "N0_FLOOR after writing 0");
-    apb_write(RegN0Floor, 32'h2);
-    expect_reg(RegN0Floor, 32'h2, "N0_FLOOR after writing 2");
+    expect_reg(RegN0Floor, 32'(N0FloorMin), "N0_FLOOR after writing 0");
+    apb_write(RegN0Floor, 32'(N0FloorMin) - 1);
+    expect_reg(RegN0Floor, 32'(N0FloorMin), "N0_FLOOR after writing one below the minimum");
+    apb_write(RegN0Floor, 32'(N0FloorMin) + 1);
+    expect_reg(RegN0Floor, 32'(N0FloorMin) + 1, "N0_FLOOR after writing one above the minimum");
     apb_write(RegCovLoad, 32'h0);
     expect_reg(RegCovLoad, 32'h10, "COV_LOAD after writing 0");
     apb_write(RegCovLoad, 32'hF);
@@ -693,7 +711,7 @@ module tb;
 
     // Fill the queue with malformed jobs, then one more
     $display("[%0d] queue full and refused push", cycle);
-    set_globals(0, 'h100, 'h400, 'h7FFF, 1);
+    set_globals(0, N0FloorReset, 'h400, 'h7FFF, 1);
     for (int i = 0; i < 17; i++) begin
       vol_tb_job job = gen.random_exact(96);
       gen.place(job);
@@ -769,7 +787,7 @@ module tb;
     set_mem_random(70, 40);
     reset_all();
     if (gen.rng.chance(50)) begin
-      set_globals(gen.rng.range(0, 300), gen.rng.range(0, 4096), gen.rng.range(0, 8192),
+      set_globals(gen.rng.range(0, 300), gen.rng.range(0, 'h80000), gen.rng.range(0, 8192),
                   gen.rng.range(12000, 32767), gen.rng.range(0, 3));
     end
     start_block();
@@ -1104,6 +1122,746 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Cycle-exact helpers
+  // ---------------------------------------------------------------------------
+
+  // Step past the next falling edge, after the cycle count has moved
+  task automatic next_cycle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycle(input longint unsigned target);
+    next_cycle();
+    while (cycle < target) next_cycle();
+  endtask
+
+  // Run one APB access whose access phase falls in the given cycle
+  task automatic apb_access_at(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                               input longint unsigned access_cycle, output logic [31:0] rdata);
+    bit err;
+    next_cycle();
+    check(group, cycle + 1 <= access_cycle, $sformatf(
+          "access to %h planned for cycle %0d starts late, at %0d", addr, access_cycle, cycle));
+    while (cycle + 1 < access_cycle) next_cycle();
+    apb_access(write, addr, wdata, 4'hF, rdata, err, 1);
+  endtask
+
+  function automatic longint unsigned status_cycle_of(vol_tb_job job);
+    foreach (status_done_addr[i]) begin
+      if (status_done_addr[i] == job.status_addr) return status_done_cycle[i];
+    end
+    return 0;
+  endfunction
+
+  function automatic int region_index(longint unsigned lo);
+    foreach (regions[i]) begin
+      if (regions[i].lo == lo && !regions[i].status) return i;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Malformed job between two good ones keeps the schedule
+  // ---------------------------------------------------------------------------
+
+  task automatic test_malformed_timing();
+    int fields[5] = '{3, 7, 12, 15, 16};
+    logic [31:0] data;
+    group = "tb_malformed_timing";
+    $display("[%0d] timing of good, malformed, good against good, good", cycle);
+    set_mem_fixed(100);
+    foreach (fields[round]) begin
+      vol_tb_job first = gen.random_exact(150);
+      vol_tb_job bad = gen.random_exact(96);
+      vol_tb_job second = gen.random_exact(150);
+      longint unsigned status_at[2];
+      int unsigned cycles[2];
+      gen.place(first);
+      gen.fill(first);
+      gen.place(bad);
+      break_field(bad, fields[round]);
+      gen.place(second);
+      gen.fill(second);
+      $display("[%0d] first %s", cycle, first.describe());
+      $display("[%0d] third %s", cycle, second.describe());
+
+      // Run both streams with the same APB timing; the good-good run reads ID in place of the push
+      for (int run = 0; run < 2; run++) begin
+        longint unsigned push_cycle;
+        $display("[%0d] field %0d, %s: tag %0d, %s, tag %0d", cycle, fields[round],
+                 run == 0 ? "good-good" : "good-malformed-good", first.tag,
+                 run == 0 ? "no push" : $sformatf
+                 ("malformed tag %h shape %h trellis %h size %h scale %h", bad.tag, bad.shape,
+                  bad.trellis, bad.size, bad.scale), second.tag);
+        reset_all();
+        start_block();
+        submit(first);
+        push_cycle = cycle;
+        if (run == 1) begin
+          submit(bad);
+        end else begin
+          program_job(bad);
+          apb_read(RegId, data);
+        end
+        submit(second);
+        wait_jobs();
+        if (hung) return;
+        status_at[run] = status_cycle_of(second) - push_cycle;
+        check_pending();
+        cycles[run] = second.cycles;
+        expect_irq(run == 0 ? 4'h1 : 4'h3);
+      end
+
+      $display(
+          "[%0d] field %0d: third job CYCLES %0d, status write at +%0d; good-good CYCLES %0d, +%0d",
+          cycle, fields[round], cycles[1], status_at[1], cycles[0], status_at[0]);
+      check(group, cycles[0] == cycles[1] && cycles[0] != 0, $sformatf(
+            "field %0d, %s: CYCLES %0d after a malformed job, %0d without",
+            fields[round],
+            second.describe(),
+            cycles[1],
+            cycles[0]
+            ));
+      check(group, status_at[0] == status_at[1], $sformatf(
+            "field %0d, %s: status write %0d cycles after the first push, %0d without the malformed job",
+            fields[round],
+            second.describe(),
+            status_at[1],
+            status_at[0]
+            ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bus errors against a clean run of the same stream
+  // ---------------------------------------------------------------------------
+
+  task automatic test_bus_error_more();
+    string places[3] = '{"channel read of the next job", "mid-burst sample read", "LLR write"};
+    group = "tb_bus_error_more";
+    $display("[%0d] bus errors against clean runs, fixed 100-cycle latency", cycle);
+    set_mem_fixed(100);
+    foreach (places[place]) begin
+      vol_tb_job jobs[3];
+      vol_tb_job failing;
+      int unsigned clean_cycles[3];
+      for (int i = 0; i < 3; i++) begin
+        jobs[i] = new();
+        jobs[i].encode(gen.rng.range(1, 2), 4, gen.rng.range(0, 3), 0, gen.rng.range(0, 2),
+                       gen.rng.chance(50), i == 0 ? 96 : 48, 2);
+        jobs[i].scale = gen.random_scale();
+        gen.place(jobs[i]);
+        gen.fill(jobs[i]);
+      end
+      failing = jobs[1];
+
+      // Run clean, then with SLVERR, then with DECERR
+      for (int run = 0; run < 3; run++) begin
+        logic [1:0] resp = run == 1 ? AxiRespSlverr : AxiRespDecerr;
+        reset_all();
+        start_block();
+        late_writes = 0;
+        foreach (jobs[i]) begin
+          jobs[i].read_error  = 0;
+          jobs[i].write_error = 0;
+        end
+        if (run == 0) begin
+          $display("[%0d] clean run: %s, %s, %s", cycle, jobs[0].describe(), jobs[1].describe(),
+                   jobs[2].describe());
+        end else begin
+          $display("[%0d] %s on the %s of tag %0d", cycle, run == 1 ? "SLVERR" : "DECERR",
+                   places[place], failing.tag);
+          case (place)
+            0: begin
+              rd_err = '{
+                  armed: 1,
+                  lo: failing.ch_addr,
+                  hi: failing.ch_addr + longint'(failing.num_est() * failing.entry_bytes()),
+                  beat: gen.rng.range(0, 3),
+                  resp: resp,
+                  default: 0
+              };
+              failing.read_error = 1;
+            end
+            1: begin
+              rd_err = '{
+                  armed: 1,
+                  lo: failing.y_addr,
+                  hi: failing.y_addr + longint'(failing.num_re() * failing.nr * 4),
+                  skip: gen.rng.range(1, 2),
+                  beat: 1,
+                  resp: resp,
+                  default: 0
+              };
+              failing.read_error = 1;
+            end
+            default: begin
+              wr_err = '{
+                  armed: 1,
+                  lo: failing.llr_addr,
+                  hi: failing.llr_addr + longint'(failing.llr_bytes()),
+                  skip: gen.rng.range(0, 1),
+                  resp: resp,
+                  default: 0
+              };
+              failing.write_error = 1;
+            end
+          endcase
+        end
+        foreach (jobs[i]) submit(jobs[i]);
+        if (run > 0) failing.exp_code = place == 2 ? 3 : 2;
+        wait_jobs();
+        if (hung) return;
+
+        // Check that the error hit where it was meant to
+        if (run > 0) begin
+          int leading = region_index(jobs[0].llr_addr);
+          check(group, place == 2 ? wr_err.fired : rd_err.fired,
+                "the bus error was never injected");
+          failing.err_addr = place == 2 ? wr_err.burst_addr : rd_err.burst_addr;
+          if (place == 0) begin
+            check(group,
+                  leading >= 0 && regions[leading].first_write != 0 &&
+                  regions[leading].first_write < rd_err.fire_cycle &&
+                  rd_err.fire_cycle < regions[leading].last_write,
+                  $sformatf(
+                  "channel read of tag %0d at cycle %0d, outside the LLR writes of tag %0d",
+                  failing.tag,
+                  rd_err.fire_cycle,
+                  jobs[0].tag
+                  ));
+          end
+          if (place == 1) begin
+            check(group, rd_err.burst_len >= 1, $sformatf(
+                  "sample error hit a single-beat burst at %h", rd_err.burst_addr));
+          end
+        end
+        check_pending();
+        check(group, late_writes == 0, $sformatf(
+              "%0d LLR bytes written after the write error", late_writes));
+        expect_irq(run == 0 ? 4'h1 : 4'h3);
+
+        // Compare job times with the clean run
+        foreach (jobs[i]) begin
+          if (run == 0) clean_cycles[i] = jobs[i].cycles;
+          else
+            check(group, jobs[i].cycles == clean_cycles[i], $sformatf(
+                  "%s error on the %s: tag %0d reports CYCLES %0d, %0d in the clean run",
+                  run == 1 ? "SLVERR" : "DECERR",
+                  places[place],
+                  jobs[i].tag,
+                  jobs[i].cycles,
+                  clean_cycles[i]
+                  ));
+        end
+      end
+    end
+    disarm_errors();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Noise-free outer points
+  // ---------------------------------------------------------------------------
+
+  // Compare LLR signs of the design and the model with the bits sent
+  function automatic void check_sent_bits(vol_tb_job job);
+    int wrong = 0;
+    int model_wrong = 0;
+    string first = "";
+    for (int i = 0; i < job.num_re() * job.nt; i++) begin
+      int label = job.tx_label[i];
+      for (int b = 0; b < job.q; b++) begin
+        longint unsigned addr = job.llr_addr + longint'(i * job.q) + longint'(b);
+        int got = int'($signed(vol_mem_rd(addr)));
+        int model = int'($signed(8'(vol_exp_rd(addr))));
+        bit one = label[job.q-1-b];
+        if (one ? got >= 0 : got <= 0) begin
+          if (wrong == 0) begin
+            first = $sformatf(
+                "RE %0d layer %0d bit %0d of label %0d: LLR %0d, model %0d, double path %.2f",
+                i / job.nt,
+                i % job.nt,
+                b,
+                label,
+                got,
+                model,
+                vol_expf_rd(
+                    addr
+                )
+            );
+          end
+          wrong++;
+        end
+        if (one ? model >= 0 : model <= 0) model_wrong++;
+      end
+    end
+    check(group, wrong == 0, $sformatf(
+          "%s: %0d LLR signs differ from the bits sent, first %s", job.describe(), wrong, first));
+    check(group, model_wrong == 0, $sformatf(
+          "%s: %0d model LLR signs differ from the bits sent", job.describe(), model_wrong));
+  endfunction
+
+  task automatic test_outer_points();
+    real rho_edge[4] = '{4.0, 1.4, 4.2, 9.8};
+    group = "tb_outer_points";
+    $display("[%0d] noise-free outer points, every modulation at one and two layers", cycle);
+    set_mem_random(70, 40);
+    reset_all();
+    start_block();
+    gen.set_noise = 1;
+    gen.noise_free = 1;
+    gen.outer_only = 1;
+    gen.flat_gain = 1;
+    gen.keep_labels = 1;
+    gen.channel_exponent = 1;
+    gen.cov_exponent = 0;
+    gen.sym_offset_lo = 0;
+    gen.sym_offset_hi = 1;
+
+    // Set the noise level by the floor, at high SNR and then at 0.7 times the SNR below
+    // which a detector biased toward the origin moves the outer points inward
+    for (int level = 0; level < 2; level++) begin
+      real n0 = level == 0 ? 2048.0 : 4096.0;
+      vol_tb_job jobs[$];
+      set_globals(0, int'(n0 * 256.0), 'h400, 'h7FFF, 1);
+      for (int modulation = 0; modulation < 4; modulation++) begin
+        for (int nt = 1; nt <= 2; nt++) begin
+          vol_tb_job job = new();
+          real rho = level == 0 ? 1000.0 : rho_edge[modulation];
+          job.encode(nt, 2 * nt, modulation, 0, 1, 0, 24, 2);
+          job.scale = 'hF0;
+          gen.noise_power = n0;
+          gen.channel_rms = $sqrt(rho * n0 / real'(job.nr));
+          gen.place(job);
+          gen.fill(job);
+          $display("[%0d] push %s, N0 %.0f, SNR %.1f dB", cycle, job.describe(), n0, 10.0 * $log10
+                   (rho));
+          submit(job);
+          model_float(job);
+          jobs.push_back(job);
+        end
+      end
+      wait_jobs();
+      if (hung) break;
+      foreach (jobs[i]) check_sent_bits(jobs[i]);
+      check_pending();
+    end
+    gen.clear_settings();
+    if (!hung) expect_irq(4'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Noise level swept over powers of four
+  // ---------------------------------------------------------------------------
+
+  task automatic model_float(vol_tb_job job);
+    void'(vol_model_job_float(
+        job.tag,
+        job.shape,
+        job.trellis,
+        job.size,
+        job.scale,
+        job.ch_addr,
+        job.grp_addr,
+        job.y_addr,
+        job.la_addr,
+        job.llr_addr,
+        job.status_addr,
+        glob_pivot_floor,
+        glob_n0_floor,
+        glob_cov_load,
+        glob_clip_level,
+        glob_clip_shift,
+        0
+    ));
+  endtask
+
+  // Count LLRs whose sign differs from the double-precision path, where that one is clear
+  function automatic void check_float_signs(vol_tb_job job, real limit, inout int compared,
+                                            inout int differ, inout string first);
+    for (int i = 0; i < job.llr_bytes(); i++) begin
+      longint unsigned addr = job.llr_addr + longint'(i);
+      real f = vol_expf_rd(addr);
+      int got = int'($signed(vol_mem_rd(addr)));
+      if (f != f || (f < limit && f > -limit)) continue;
+      compared++;
+      if ((f > 0.0) != (got > 0) || got == 0) begin
+        if (differ == 0) begin
+          first = $sformatf(
+              "%s, RE %0d byte %0d: LLR %0d, double path %.2f",
+              job.describe(),
+              i / (job.nt * job.q),
+              i % (job.nt * job.q),
+              got,
+              f
+          );
+        end
+        differ++;
+      end
+    end
+  endfunction
+
+  task automatic test_n0_sweep();
+    localparam real SignLimit = 4.0;
+    int compared = 0;
+    int differ = 0;
+    int prior_compared = 0;
+    int prior_differ = 0;
+    string first = "";
+    string prior_first = "";
+    group = "tb_n0_sweep";
+    $display("[%0d] random exact jobs with N0 from 4^5 to 4^12", cycle);
+    set_mem_random(70, 40);
+    reset_all();
+    set_globals(0, N0FloorMin, 'h400, 'h7FFF, 1);
+    start_block();
+    gen.set_noise = 1;
+    gen.sym_offset_lo = 0;
+    gen.sym_offset_hi = 1;
+    for (int k = 5; k <= 12; k++) begin
+      vol_tb_job jobs[$];
+      for (int i = 0; i < 2; i++) begin
+        vol_tb_job job = gen.random_exact(96);
+        real n0 = $pow(4.0, real'(k)) * $pow(2.0, -0.3 + 2.0 * gen.rng.uniform());
+        real cq = 1.0 / $sqrt(2.0 * real'((1 << job.q) - 1) / 3.0);
+        real snr = $pow(
+            10.0, (3.0 + 6.0 * real'(job.modulation) + 17.0 * gen.rng.uniform()) / 10.0
+        );
+        real rms = $sqrt(n0 * snr / real'(job.nt));
+        real t;
+        if (rms > 256.0 * $sqrt(n0) / cq) rms = 256.0 * $sqrt(n0) / cq;
+        if (rms > 2000.0) rms = 2000.0;
+        if (rms < 4.0) rms = 4.0;
+
+        // Pick exponents that keep the covariance mantissa between 2^14 and 2^16
+        gen.channel_exponent = 0;
+        while (gen.channel_exponent < 15 && n0 * $pow(
+            4.0, real'(gen.channel_exponent)
+        ) < 2048.0)
+        gen.channel_exponent++;
+        t = n0 * $pow(4.0, real'(gen.channel_exponent));
+        gen.cov_exponent = 0;
+        while (gen.cov_exponent < 15 && t / $pow(
+            2.0, real'(gen.cov_exponent + 1)
+        ) >= 16384.0)
+        gen.cov_exponent++;
+        gen.noise_power = n0;
+        gen.channel_rms = rms;
+        gen.place(job);
+        gen.fill(job);
+        $display("[%0d] push %s, N0 %g, channel rms %.1f, exponents %0d/%0d", cycle,
+                 job.describe(), n0, rms, gen.channel_exponent, gen.cov_exponent);
+        submit(job);
+        model_float(job);
+        jobs.push_back(job);
+      end
+      wait_jobs();
+      if (hung) break;
+      foreach (jobs[i]) begin
+        if (jobs[i].apriori)
+          check_float_signs(jobs[i], SignLimit, prior_compared, prior_differ, prior_first);
+        else check_float_signs(jobs[i], SignLimit, compared, differ, first);
+        check(group, status_byte(jobs[i], 8) == 0 && status_byte(jobs[i], 9) == 0, $sformatf(
+              "tag %0d: noise level clamped, so N0 is not the one swept", jobs[i].tag));
+      end
+      check_pending();
+    end
+    gen.clear_settings();
+    $display("[%0d] %0d LLRs with a double-path magnitude of %.0f or more, %0d signs differ",
+             cycle, compared, SignLimit, differ);
+
+    // Report jobs with a priori input without a check, because the decision-feedback slice
+    // ignores the sliced layer's prior, and a slice that tips differently in double precision
+    // then moves the LLR by the whole prior cost
+    $display("[%0d] with a priori input, not checked: %0d of %0d signs differ, first %s", cycle,
+             prior_differ, prior_compared, prior_first);
+    check(group, compared > 0 && differ == 0, $sformatf(
+          "%0d of %0d LLR signs differ from the double-precision path, first: %s",
+          differ,
+          compared,
+          first
+          ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Group context reuse under slow write responses
+  // ---------------------------------------------------------------------------
+
+  task automatic test_context_reuse();
+    int unsigned scales[3] = '{'h80, 0, 'h20};
+    string names[3] = '{"A", "B", "C"};
+    group = "tb_context_reuse";
+    $display("[%0d] one-group jobs A, B, C with slow write responses", cycle);
+    set_mem_random(60, 40);
+    mem_cfg.write_extra_min = 300;
+    mem_cfg.write_extra_max = 600;
+    mem_cfg.b_percent = 25;
+    reset_all();
+    start_block();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 3; i++) begin
+        vol_tb_job job = new();
+        int nt = gen.rng.range(1, 2);
+        job.encode(nt, gen.rng.range(2, 4), gen.rng.range(0, 3), 0, gen.rng.range(0, 2),
+                   gen.rng.chance(50), 12 * gen.rng.range(1, 4), gen.rng.range(1, 2));
+        job.scale = scales[i] != 0 ? scales[i] : gen.random_scale();
+        gen.place(job);
+        gen.fill(job);
+        $display("[%0d] push %s: %s", cycle, names[i], job.describe());
+        submit(job);
+      end
+      wait_jobs();
+      if (hung) return;
+      check_pending();
+    end
+    expect_irq(4'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Short groups back to back
+  // ---------------------------------------------------------------------------
+
+  task automatic test_short_groups();
+    longint unsigned total;
+    longint unsigned single;
+    longint unsigned steady;
+    int count = 16;
+    group = "tb_short_groups";
+    $display("[%0d] 2x4 256-QAM, NSC 60, NSYM 1, one estimate per subcarrier, 100-cycle latency",
+             cycle);
+    set_mem_fixed(100);
+    reset_all();
+    start_block();
+    run_stream(count, 2, 4, 3, 0, 1, 60, 1, total, single);
+    if (hung) return;
+    steady = status_done_cycle[count-1] - status_done_cycle[0];
+    $display("make test, +test=short_groups: %0d jobs in %0d cycles, %.3f cycles/RE", count, total,
+             real'(total) / real'(count * 60));
+    $display(
+        "make test, +test=short_groups: %.3f cycles/RE between the first and last job end, CYCLES of one job %0d",
+        real'(steady) / real'((count - 1) * 60), single);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Failed status writes
+  // ---------------------------------------------------------------------------
+
+  task automatic arm_status_error(vol_tb_job job, logic [1:0] resp);
+    st_err = '{armed: 1, lo: job.status_addr, hi: job.status_addr + 32, resp: resp, default: 0};
+    job.status_error = 1;
+  endtask
+
+  task automatic test_status_error();
+    vol_tb_job jobs[5];
+    group = "tb_status_error";
+    $display("[%0d] failed status writes", cycle);
+    set_mem_random(70, 30);
+    reset_all();
+    start_block();
+    for (int i = 0; i < 5; i++) begin
+      jobs[i] = gen.random_exact(150);
+      gen.place(jobs[i]);
+      gen.fill(jobs[i]);
+    end
+
+    // Fail the status write of a clean job
+    $display("[%0d] SLVERR on the status write of tag %0d", cycle, jobs[0].tag);
+    arm_status_error(jobs[0], AxiRespSlverr);
+    submit(jobs[0]);
+    wait_jobs();
+    if (hung) return;
+    check(group, st_err.fired, "the status write error was never injected");
+    check_pending();
+    expect_reg(RegCntJobs, 1, "CNT_JOBS");
+    expect_reg(RegCntErrors, 1, "CNT_ERRORS");
+    expect_irq(4'h3);
+
+    // Fail an LLR write and the status write of the same job
+    $display("[%0d] LLR write error and DECERR on the status write of tag %0d, then tag %0d",
+             cycle, jobs[1].tag, jobs[2].tag);
+    disarm_errors();
+    wr_err = '{
+        armed: 1,
+        lo: jobs[1].llr_addr,
+        hi: jobs[1].llr_addr + longint'(jobs[1].llr_bytes()),
+        skip: gen.rng.range(0, 1),
+        resp: AxiRespSlverr,
+        default: 0
+    };
+    jobs[1].write_error = 1;
+    arm_status_error(jobs[1], AxiRespDecerr);
+    submit(jobs[1]);
+    submit(jobs[2]);
+    jobs[1].exp_code = 3;
+    wait_jobs();
+    if (hung) return;
+    check(group, st_err.fired && wr_err.fired, "an error was never injected");
+    jobs[1].err_addr = wr_err.burst_addr;
+    check_pending();
+    expect_reg(RegCntJobs, 3, "CNT_JOBS");
+    expect_reg(RegCntErrors, 2, "CNT_ERRORS");
+    expect_irq(4'h3);
+
+    // Fail the status write of a malformed job
+    $display("[%0d] SLVERR on the status write of malformed tag %0d, then tag %0d", cycle,
+             jobs[3].tag, jobs[4].tag);
+    disarm_errors();
+    break_field(jobs[3], 9);
+    arm_status_error(jobs[3], AxiRespSlverr);
+    submit(jobs[3]);
+    submit(jobs[4]);
+    wait_jobs();
+    if (hung) return;
+    check(group, st_err.fired, "the status write error was never injected");
+    check_pending();
+    expect_reg(RegCntJobs, 5, "CNT_JOBS");
+    expect_reg(RegCntErrors, 3, "CNT_ERRORS");
+    expect_irq(4'h3);
+    disarm_errors();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register updates by hardware and software in one cycle
+  // ---------------------------------------------------------------------------
+
+  vol_tb_job same_prefill[$];
+  vol_tb_job same_last;
+  longint unsigned same_base;
+  longint unsigned same_end[int];
+
+  // Reset, end the prefill jobs, clear the causes and push the last malformed job
+  task automatic same_cycle_setup(input int prefill);
+    reset_all();
+    #1;
+    same_base = cycle;
+    set_mem_fixed(30);
+    start_block();
+    for (int i = 0; i < prefill; i++) submit(same_prefill[i]);
+    wait_cycle(same_base + 800);
+    apb_write(RegIrqStatus, 32'hF);
+    submit(same_last);
+  endtask
+
+  // Read a register in the cycle at the given offset from the reference job end
+  task automatic same_cycle_probe(input int prefill, input logic [11:0] addr, input int offset,
+                                  output logic [31:0] data);
+    same_cycle_setup(prefill);
+    apb_access_at(0, addr, 0, same_base + same_end[prefill] + 64'(offset), data);
+    repeat (100) @(negedge clk);
+  endtask
+
+  // Find the last offset at which a read still returns the old value
+  task automatic same_cycle_find(input int prefill, input logic [11:0] addr, input string name,
+                                 output int found);
+    logic [31:0] old_value;
+    logic [31:0] data;
+    int lo = -4;
+    int hi = 16;
+    same_cycle_probe(prefill, addr, lo, old_value);
+    same_cycle_probe(prefill, addr, hi, data);
+    found = -100;
+    check(group, data != old_value, $sformatf(
+          "%s reads %h both %0d and %0d cycles from the status response", name, data, lo, hi));
+    if (data == old_value) return;
+    while (hi - lo > 1) begin
+      int mid = (lo + hi) / 2;
+      same_cycle_probe(prefill, addr, mid, data);
+      if (data == old_value) lo = mid;
+      else hi = mid;
+    end
+    found = lo;
+    $display("[%0d] %s with %0d jobs ended before: update in cycle %0d of the status response",
+             cycle, name, prefill, found);
+  endtask
+
+  // Write a register in the cycle at the given offset from the reference job end
+  task automatic same_cycle_write(input int prefill, input logic [11:0] addr,
+                                  input logic [31:0] value, input int offset);
+    logic [31:0] unused;
+    same_cycle_setup(prefill);
+    apb_access_at(1, addr, value, same_base + same_end[prefill] + 64'(offset), unused);
+    repeat (100) @(negedge clk);
+  endtask
+
+  task automatic test_same_cycle();
+    int at_count;
+    int at_irq;
+    int at_log;
+    int at_full;
+    int same_prefill_counts[2] = '{2, 8};
+    logic [31:0] data;
+    group = "tb_same_cycle";
+    $display("[%0d] hardware and software updates in one cycle", cycle);
+    same_prefill.delete();
+    for (int i = 0; i < 9; i++) begin
+      vol_tb_job job = gen.random_exact(96);
+      gen.place(job);
+      break_field(job, 9);
+      if (i < 8) same_prefill.push_back(job);
+      else same_last = job;
+    end
+
+    // Take the time of the last job's status response
+    foreach (same_prefill_counts[i]) begin
+      int prefill = same_prefill_counts[i];
+      same_cycle_setup(prefill);
+      wait_jobs();
+      same_end[prefill] = status_cycle_of(same_last) - same_base;
+      check(group, !hung && status_cycle_of(same_last) != 0, $sformatf(
+            "reference run after %0d jobs without a status response", prefill));
+      if (hung || status_cycle_of(same_last) == 0) return;
+      pending.delete();
+    end
+
+    // Find the cycles in which each register changes
+    same_cycle_find(2, RegCntJobs, "CNT_JOBS", at_count);
+    same_cycle_find(2, RegIrqStatus, "IRQ_STATUS", at_irq);
+    same_cycle_find(2, RegElogStatus, "ELOG_STATUS", at_log);
+    same_cycle_find(8, RegElogStatus, "ELOG_STATUS of a full log", at_full);
+    if (at_count < -4 || at_irq < -4 || at_log < -4 || at_full < -4) return;
+
+    for (int d = -1; d <= 1; d++) begin
+      // Clear a counter around its increment
+      same_cycle_write(2, RegCntJobs, 0, at_count + d);
+      apb_read(RegCntJobs, data);
+      check(group, data == (d <= 0 ? 1 : 0), $sformatf(
+            "CNT_JOBS cleared at %0d of its increment reads %0d, expected %0d", d, data, d <= 0));
+
+      // Clear the interrupt causes around their setting
+      same_cycle_write(2, RegIrqStatus, 32'hF, at_irq + d);
+      apb_read(RegIrqStatus, data);
+      check(group, data == (d <= 0 ? 3 : 0), $sformatf(
+            "IRQ_STATUS cleared at %0d of JOB_DONE reads %h, expected %h", d, data, d <= 0 ? 3 : 0
+            ));
+
+      // Pop the log around a push
+      same_cycle_write(2, RegElogPop, 0, at_log + d);
+      expect_reg(RegElogStatus, 2, $sformatf("ELOG_STATUS after a pop at %0d of a push", d));
+      expect_elog(same_prefill[1].tag, 1, 9, 0);
+      expect_elog(same_last.tag, 1, 9, 0);
+
+      // Pop the full log around a push
+      same_cycle_write(8, RegElogPop, 0, at_full + d);
+      expect_reg(RegElogStatus, d <= 0 ? 8 : 32'h107, $sformatf(
+                 "ELOG_STATUS after a pop at %0d of a push to the full log", d));
+      for (int i = 1; i < 8; i++) expect_elog(same_prefill[i].tag, 1, 9, 0);
+      if (d <= 0) expect_elog(same_last.tag, 1, 9, 0);
+
+      // Clear OVERFLOW around its setting
+      same_cycle_write(8, RegElogStatus, 32'h100, at_full + d);
+      apb_read(RegElogStatus, data);
+      check(group, data[8] == (d <= 0), $sformatf(
+            "ELOG_STATUS.OVERFLOW cleared at %0d of its setting reads %0d, expected %0d",
+            d,
+            data[8],
+            d <= 0
+            ));
+    end
+    pending.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1124,7 +1882,10 @@ module tb;
     rst_n   = 1'b0;
     apb_req = '0;
     if (!$value$plusargs("test=%s", test_list))
-      test_list = "regs,exact,stream,malformed,bus_error,reset,invariant";
+      test_list = {
+        "regs,exact,stream,malformed,bus_error,reset,invariant,bus_error_more,",
+        "n0_sweep,context_reuse,short_groups,status_error,same_cycle"
+      };
     // Take the simulator's own seed when no seed is given
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = $urandom % 100000;
     if (!$value$plusargs("jobs=%d", job_count)) job_count = 6;
@@ -1141,6 +1902,14 @@ module tb;
     if (selected("reset")) test_reset();
     if (selected("invariant")) test_invariant();
     if (selected("throughput")) test_throughput();
+    if (selected("malformed_timing")) test_malformed_timing();
+    if (selected("bus_error_more")) test_bus_error_more();
+    if (selected("outer_points")) test_outer_points();
+    if (selected("n0_sweep")) test_n0_sweep();
+    if (selected("context_reuse")) test_context_reuse();
+    if (selected("short_groups")) test_short_groups();
+    if (selected("status_error")) test_status_error();
+    if (selected("same_cycle")) test_same_cycle();
 
     group = "tb_bus_model";
     check(group, protocol_errors == 0, $sformatf(

@@ -97,6 +97,10 @@ module vol_tb_axi_mem
         vol_mem_wr(byte_addr, beat.data[8*i+:8]);
         if (write_count.exists(byte_addr)) write_count[byte_addr]++;
         else write_count[byte_addr] = 1;
+        if (region >= 0) begin
+          if (regions[region].first_write == 0) regions[region].first_write = cycle;
+          regions[region].last_write = cycle;
+        end
         if (region < 0) begin
           stray_writes++;
           if (stray_first == "")
@@ -149,7 +153,21 @@ module vol_tb_axi_mem
             wr_err.burst_addr = write_current.addr;
           end
         end
+        if (resp.status && st_err.armed && overlaps(
+                write_current.addr, write_current.len, st_err.lo, st_err.hi
+            )) begin
+          resp.resp = st_err.resp;
+          st_err.armed = 0;
+          st_err.fired = 1;
+          st_err.burst_addr = write_current.addr;
+          st_err.fire_cycle = cycle;
+        end
         resp.due = cycle + latency();
+        if (mem_cfg.write_extra_max > 0) begin
+          int unsigned extra;
+          extra = rng.next() % (mem_cfg.write_extra_max - mem_cfg.write_extra_min + 1);
+          resp.due += 64'(mem_cfg.write_extra_min + extra);
+        end
         if (resp.due < write_free) resp.due = write_free;
         write_free = resp.due + 1;
         b_queue.push_back(resp);
@@ -216,6 +234,7 @@ module vol_tb_axi_mem
           end else begin
             burst.err_beat = rd_err.beat > burst.len ? burst.len : rd_err.beat;
             burst.err_resp = rd_err.resp;
+            rd_err.burst_len = burst.len;
             rd_err.armed = 0;
             rd_err.fired = 1;
             rd_err.burst_addr = burst.addr;
@@ -295,7 +314,8 @@ module vol_tb_axi_mem
         next.b_valid = 0;
       end
       if (!next.b_valid && b_queue.size() > 0 && b_queue[0].due <= cycle &&
-          (mem_cfg.fixed || draw_b < mem_cfg.valid_percent)) begin
+          (mem_cfg.b_percent != 0 ? draw_b < mem_cfg.b_percent :
+           (mem_cfg.fixed || draw_b < mem_cfg.valid_percent))) begin
         next.b_valid = 1;
         next.b_id = '0;
         next.b_resp = b_queue[0].resp;

@@ -36,6 +36,26 @@ package vol_tb_pkg;
     input int unsigned rd_err_mask
   );
   import "DPI-C" function int vol_model_last_field();
+  import "DPI-C" function int vol_model_job_float(
+    input int unsigned job_tag,
+    input int unsigned job_shape,
+    input int unsigned job_trellis,
+    input int unsigned job_size,
+    input int unsigned job_scale,
+    input longint unsigned ch_addr,
+    input longint unsigned grp_addr,
+    input longint unsigned y_addr,
+    input longint unsigned la_addr,
+    input longint unsigned llr_addr,
+    input longint unsigned status_addr,
+    input int unsigned pivot_floor,
+    input int unsigned n0_floor,
+    input int unsigned cov_load,
+    input int unsigned clip_level,
+    input int unsigned clip_shift,
+    input int unsigned rd_err_mask
+  );
+  import "DPI-C" function real vol_expf_rd(input longint unsigned addr);
 
   // ---------------------------------------------------------------------------
   // Check bookkeeping
@@ -139,6 +159,9 @@ package vol_tb_pkg;
     int unsigned latency_max;
     int unsigned ready_percent;  // chance of each ready per cycle
     int unsigned valid_percent;  // chance of presenting an R beat or B response
+    int unsigned write_extra_min;  // added to the latency of write responses
+    int unsigned write_extra_max;
+    int unsigned b_percent;  // chance of presenting a B response, 0 to follow valid_percent
     longint unsigned seed;
   } vol_tb_mem_cfg_t;
 
@@ -151,6 +174,7 @@ package vol_tb_pkg;
     int unsigned beat;  // read beat index, clamped to the burst length
     logic [1:0] resp;
     longint unsigned burst_addr;
+    int unsigned burst_len;
     longint unsigned fire_cycle;
   } vol_tb_err_t;
 
@@ -159,6 +183,8 @@ package vol_tb_pkg;
     longint unsigned hi;
     int unsigned tag;
     bit status;
+    longint unsigned first_write;  // cycles of the first and last byte written, 0 for none
+    longint unsigned last_write;
   } vol_tb_region_t;
 
   vol_tb_mem_cfg_t mem_cfg = '{
@@ -168,11 +194,15 @@ package vol_tb_pkg;
       latency_max: 40,
       ready_percent: 70,
       valid_percent: 80,
+      write_extra_min: 0,
+      write_extra_max: 0,
+      b_percent: 0,
       seed: 1
   };
   bit mem_reseed = 0;
   vol_tb_err_t rd_err;
   vol_tb_err_t wr_err;
+  vol_tb_err_t st_err;  // status record writes only
 
   // Write bookkeeping of the memory model
   int unsigned write_count[longint unsigned];
@@ -219,6 +249,7 @@ package vol_tb_pkg;
   function automatic void disarm_errors();
     rd_err = '{default: 0};
     wr_err = '{default: 0};
+    st_err = '{default: 0};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -258,6 +289,7 @@ package vol_tb_pkg;
     int model_field;
     bit read_error;
     bit write_error;
+    bit status_error;
     longint unsigned err_addr;
 
     int llr_area;  // bytes of the LLR area as placed
@@ -265,6 +297,9 @@ package vol_tb_pkg;
     // Result
     int unsigned cycles;
     longint unsigned end_cycle;
+
+    // Labels sent, RE-major then layer, when the generator keeps them
+    int tx_label[$];
 
     function int num_re();
       return nsc * nsym;
@@ -361,6 +396,10 @@ package vol_tb_pkg;
   // Constellation, TS 38.211 section 5.1
   // ---------------------------------------------------------------------------
 
+  function automatic int abs_int(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
   // Odd amplitude of one axis; axis bit j is b(2j) on I and b(2j+1) on Q
   function automatic int pam_amplitude(int axis_bits, int bits_per_axis);
     int t = 1;
@@ -378,6 +417,19 @@ package vol_tb_pkg;
     vol_tb_rng rng;
     longint unsigned next_addr;
     int unsigned next_tag;
+
+    // Settings of fill, all off by default
+    bit set_noise;  // take noise_power, channel_rms and the exponents below
+    real noise_power;  // N0 in squared channel LSBs
+    real channel_rms;
+    int channel_exponent;
+    int cov_exponent;
+    int sym_offset_lo = -1;  // symbol exponent minus channel exponent
+    int sym_offset_hi = 1;
+    bit noise_free;  // no noise and a zero covariance diagonal
+    bit outer_only;  // corner points of the constellation only
+    bit flat_gain;  // entries of magnitude channel_rms, layer 1 orthogonal to layer 0
+    bit keep_labels;
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -446,6 +498,17 @@ package vol_tb_pkg;
       job.status_addr = alloc(32);
     endfunction
 
+    // Return to the default fill
+    function automatic void clear_settings();
+      set_noise = 0;
+      sym_offset_lo = -1;
+      sym_offset_hi = 1;
+      noise_free = 0;
+      outer_only = 0;
+      flat_gain = 0;
+      keep_labels = 0;
+    endfunction
+
     // Write channel entries, group records, samples and a priori LLRs
     function automatic void fill(vol_tb_job job);
       int bits_axis = job.q / 2;
@@ -458,12 +521,35 @@ package vol_tb_pkg;
       int exp_ch[];
       int exp_cov[];
       int exp_sym[][14];
+      int corners[$];
 
+      if (set_noise) begin
+        h_rms  = channel_rms;
+        sigma2 = noise_power;
+      end
       h_re = new[job.num_est()];
       h_im = new[job.num_est()];
       exp_ch = new[job.num_groups()];
       exp_cov = new[job.num_groups()];
       exp_sym = new[job.num_groups()];
+      job.tx_label.delete();
+
+      // List the corner labels
+      for (int label = 0; label < (1 << job.q); label++) begin
+        int bits_i = 0;
+        int bits_q = 0;
+        for (int j = 0; j < bits_axis; j++) begin
+          bits_i[j] = label[job.q-1-2*j];
+          bits_q[j] = label[job.q-2-2*j];
+        end
+        if (abs_int(
+                pam_amplitude(bits_i, bits_axis)
+            ) == (1 << bits_axis) - 1 && abs_int(
+                pam_amplitude(bits_q, bits_axis)
+            ) == (1 << bits_axis) - 1) begin
+          corners.push_back(label);
+        end
+      end
 
       // Draw channel entries
       for (int e = 0; e < job.num_est(); e++) begin
@@ -471,8 +557,17 @@ package vol_tb_pkg;
         for (int l = 0; l < job.nt; l++) begin
           for (int r = 0; r < job.nr; r++) begin
             int offset = (l * job.nr + r) * 4;
-            h_re[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
-            h_im[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
+            if (flat_gain && l > 0) begin
+              h_re[e][r][l] = r % 2 == l % 2 ? h_re[e][r][0] : -h_re[e][r][0];
+              h_im[e][r][l] = r % 2 == l % 2 ? h_im[e][r][0] : -h_im[e][r][0];
+            end else if (flat_gain) begin
+              real phase = 6.283185307179586 * rng.uniform();
+              h_re[e][r][l] = real'(sat16(h_rms * $cos(phase)));
+              h_im[e][r][l] = real'(sat16(h_rms * $sin(phase)));
+            end else begin
+              h_re[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
+              h_im[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
+            end
             put16(base + 64'(offset), int'(h_re[e][r][l]));
             put16(base + 64'(offset + 2), int'(h_im[e][r][l]));
           end
@@ -490,7 +585,11 @@ package vol_tb_pkg;
         ) >= 65000.0)
         exp_cov[g]++;
         if (exp_cov[g] < 15 && rng.chance(30)) exp_cov[g]++;
-        r_mant = sigma2 * $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g]));
+        if (set_noise) begin
+          exp_ch[g]  = channel_exponent;
+          exp_cov[g] = cov_exponent;
+        end
+        r_mant = noise_free ? 0.0 : sigma2 * $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g]));
         for (int r = 0; r < 4; r++) begin
           int diag = int'(r_mant * (0.9 + 0.2 * rng.uniform()));
           if (diag > 65535) diag = 65535;
@@ -502,8 +601,9 @@ package vol_tb_pkg;
         end
         vol_mem_wr(base + 32, 8'(exp_ch[g] | (exp_cov[g] << 4)));
         for (int s = 0; s < 14; s++) begin
-          exp_sym[g][s] = exp_ch[g] + rng.range(-1, 1);
+          exp_sym[g][s] = exp_ch[g] + rng.range(sym_offset_lo, sym_offset_hi);
           if (exp_sym[g][s] < 0) exp_sym[g][s] = 0;
+          if (exp_sym[g][s] > 15) exp_sym[g][s] = 15;
           if (s >= job.nsym) exp_sym[g][s] = rng.range(0, 15);
         end
         for (int i = 0; i < 7; i++) begin
@@ -524,6 +624,8 @@ package vol_tb_pkg;
             int label = rng.range(0, (1 << job.q) - 1);
             int bits_i = 0;
             int bits_q = 0;
+            if (outer_only) label = corners[label%corners.size()];
+            if (keep_labels) job.tx_label.push_back(label);
             for (int j = 0; j < bits_axis; j++) begin
               bits_i[j] = label[job.q-1-2*j];
               bits_q[j] = label[job.q-2-2*j];
@@ -547,6 +649,10 @@ package vol_tb_pkg;
             real y_im = 0.7071 * $sqrt(sigma2) * rng.normal();
             int offset = (re * job.nr + r) * 4;
             longint unsigned addr = job.y_addr + 64'(offset);
+            if (noise_free) begin
+              y_re = 0.0;
+              y_im = 0.0;
+            end
             for (int l = 0; l < job.nt; l++) begin
               y_re += h_re[e][r][l] * x_re[l] - h_im[e][r][l] * x_im[l];
               y_im += h_re[e][r][l] * x_im[l] + h_im[e][r][l] * x_re[l];
