@@ -1511,7 +1511,7 @@ module tb;
     string first = "";
     string prior_first = "";
     group = "tb_n0_sweep";
-    $display("[%0d] random exact jobs with N0 from 4^5 to 4^12", cycle);
+    $display("[%0d] random exact jobs with N0 from 4^6 to 4^13", cycle);
     set_mem_random(70, 40);
     reset_all();
     set_globals(0, N0FloorMin, 'h400, 'h7FFF, 1);
@@ -1519,7 +1519,7 @@ module tb;
     gen.set_noise = 1;
     gen.sym_offset_lo = 0;
     gen.sym_offset_hi = 1;
-    for (int k = 5; k <= 12; k++) begin
+    for (int k = 6; k <= 13; k++) begin
       vol_tb_job jobs[$];
       for (int i = 0; i < 2; i++) begin
         vol_tb_job job = gen.random_exact(96);
