@@ -57,6 +57,7 @@ module vol_seq
   localparam int unsigned ChunkBytesW = 11;
   localparam int unsigned BeatAddrLsb = $clog2(BeatBytes);
   localparam int unsigned HalfLoadW = 2;
+  localparam int unsigned LlrDepth = 4;
 
   typedef enum logic [1:0] {
     PrepIdle,
@@ -89,6 +90,12 @@ module vol_seq
     logic [AddrW-1:0] la_addr;
     logic [AddrW-1:0] llr_addr;
   } grp_ctx_t;
+
+  typedef struct packed {
+    logic [JobSeqW-1:0] jseq;
+    logic [AddrW-1:0] addr;
+    logic [LenW-1:0] beats;
+  } llr_cmd_t;
 
   // Count distinct search prefixes per depth
   function automatic logic [2:0] prefixes(logic [2:0] nt, int unsigned depth);
@@ -368,9 +375,9 @@ module vol_seq
   vol_rd_cmd_t rd_la_q;
   logic rd_y_valid_q;
   logic rd_la_valid_q;
-  vol_wr_cmd_t llr_cmd_q;
+  llr_cmd_t llr_cmd_q;
   logic llr_req_q;
-  logic llr_take;
+  logic llr_push;
 
   assign ck_ctx = grp_q[grp_ck_q[GrpPtrW-2:0]];
   assign ck_avail = grp_ck_q != grp_wr_q;
@@ -439,12 +446,10 @@ module vol_seq
         rd_la_q.bytes <= LenW'(ck_la_bytes_q);
         rd_la_q.rec_bytes <= ck_ctx.llr_bytes;
 
-        llr_cmd_q.kind <= WrLlr;
         llr_cmd_q.jseq <= ck_ctx.job.jseq;
         llr_cmd_q.addr <= ck_ctx.llr_addr + AddrW'({ck_la_off_q[OffW-1:BeatAddrLsb],
                                                     BeatAddrLsb'(0)});
         llr_cmd_q.beats <= LenW'(ck_la_last_beat - ck_la_off_q[OffW-1:BeatAddrLsb] + 1'b1);
-        llr_cmd_q.status_data <= '0;
       end
       default: ;
     endcase
@@ -466,7 +471,7 @@ module vol_seq
       if (rd_ready_i[RdPrior]) begin
         rd_la_valid_q <= 1'b0;
       end
-      if (llr_take) begin
+      if (llr_push) begin
         llr_req_q <= 1'b0;
       end
     end
@@ -601,27 +606,62 @@ module vol_seq
 
   logic stat_valid;
   logic stat_ready;
+  logic stat_take;
   vol_wr_cmd_t stat_cmd;
   logic wr_load;
+  logic llr_empty;
+  logic llr_full;
+  logic llr_pop;
+  llr_cmd_t llr_head;
+  // Only empty and full are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(LlrDepth+1)-1:0] llr_count;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Prefer LLR writes over status writes
+  // Queue LLR commands
+  assign llr_push = llr_req_q && !llr_full;
+
+  vol_dma_fifo #(
+      .Depth (LlrDepth),
+      .data_t(llr_cmd_t)
+  ) u_llr_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (llr_push),
+      .data_i (llr_cmd_q),
+      .pop_i  (llr_pop),
+      .data_o (llr_head),
+      .empty_o(llr_empty),
+      .full_o (llr_full),
+      .count_o(llr_count)
+  );
+
+  // Send a status write ahead of queued LLR commands, and only into an empty register while the
+  // memory master is ready. The master holds a status write until the LLR bursts before it have
+  // their data and takes nothing else meanwhile, so a status write left waiting here would hold
+  // up the running job's LLR commands.
   assign wr_load = !wr_valid_o || wr_ready_i;
-  assign llr_take = wr_load && llr_req_q;
-  assign stat_ready = wr_load && !llr_req_q;
+  assign stat_ready = !wr_valid_o && wr_ready_i;
+  assign stat_take = stat_valid && stat_ready;
+  assign llr_pop = wr_load && !llr_empty && !stat_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_o <= 1'b0;
     end else if (wr_load) begin
-      wr_valid_o <= llr_req_q || stat_valid;
+      wr_valid_o <= stat_take || !llr_empty;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (llr_take) begin
-      wr_o <= llr_cmd_q;
-    end else if (stat_ready && stat_valid) begin
+    if (stat_take) begin
       wr_o <= stat_cmd;
+    end else if (llr_pop) begin
+      wr_o.kind <= WrLlr;
+      wr_o.jseq <= llr_head.jseq;
+      wr_o.addr <= llr_head.addr;
+      wr_o.beats <= llr_head.beats;
+      wr_o.status_data <= '0;
     end
   end
 
@@ -637,7 +677,7 @@ module vol_seq
       .alloc_code_i       (job_i.code),
       .alloc_field_i      (job_i.field),
       .alloc_jseq_o       (alloc_jseq),
-      .llr_issue_valid_i  (llr_take),
+      .llr_issue_valid_i  (llr_push),
       .llr_issue_jseq_i   (llr_cmd_q.jseq),
       .tok_done_valid_i   (tok_fire && tok_o.last_job),
       .tok_done_jseq_i    (tok_o.job.jseq),
