@@ -267,7 +267,9 @@ group or job to the next, and the detection of a job takes
 The chunk commands run ahead of the tokens to hide the read latency. A chunk
 is started only when at most 96 REs, its own included, have their commands
 issued but no token yet. The tokens of a chunk wait until every command of
-the chunk has been accepted. At four cycles per RE, a chunk of 48 REs is
+the chunk has been accepted. LLR write commands pass through a four-entry
+queue, and a status write goes ahead of them, so that a status write held by
+the memory master never stops the chunk walk. At four cycles per RE, a chunk of 48 REs is
 therefore issued at least 192 cycles before its first token, which covers
 100 cycles of memory latency. The memory master applies its own
 backpressure on top of this window.

@@ -63,12 +63,6 @@ Failing tests
        the fixed-point rules set the limit. The bits concerned are the least
        reliable ones of the axis, and the error is about 0.25 in natural LLR
        units. The test runs with seed 3, where it fails.
-   * - ``tb_malformed_timing``
-     - A malformed job between two good jobs delays the third job by about
-       70 cycles against a good-good stream, when the first job is short and
-       the third job has several groups (seed 5: ``CYCLES`` 863 against 790).
-       The sequencer takes the malformed job at a cost to the next job's
-       schedule, which the specification rules out.
 
 Weaknesses
 ----------
