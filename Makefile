@@ -21,8 +21,8 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign u
 	--x-initial-edge \
 	-O2 -j $(JOBS) -CFLAGS -O1
 
-.PHONY: all check-tools mutants mutants-equivalence lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
-	test-header test-model test-python test-units test-top
+.PHONY: all check-tools test-verilator-top mutants mutants-equivalence lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
+	test-header test-model test-python test-units test-top test-mutants
 
 all: lint test elab
 
@@ -92,7 +92,8 @@ include dv/tests.mk
 test:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-header test-model test-python test-units test-top
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-header test-model test-python test-units test-top \
+		test-mutants
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
 
 # ---------------------------------------------------------------------------
@@ -108,10 +109,15 @@ mutants:
 
 mutants-equivalence:
 	@echo "mutants: equivalence of m29"
-	@mkdir -p $(BUILD)/eqy_m29
+	@rm -rf $(BUILD)/eqy_m29 && mkdir -p $(BUILD)/eqy_m29
 	cp rtl/vol_chol_post.sv $(BUILD)/eqy_m29/gold.sv
 	sed 's/rounded > PivProdW/rounded >= PivProdW/' rtl/vol_chol_post.sv > $(BUILD)/eqy_m29/gate.sv
 	cd $(BUILD)/eqy_m29 && eqy -f ../../dv/mutants/m29.eqy
+	@echo "mutants: equivalence of m04"
+	@rm -rf $(BUILD)/eqy_m04 && mkdir -p $(BUILD)/eqy_m04
+	cp rtl/vol_seq.sv $(BUILD)/eqy_m04/gold.sv
+	sed 's/survivors = (paths < PathW/survivors = (paths <= PathW/' rtl/vol_seq.sv > $(BUILD)/eqy_m04/gate.sv
+	cd $(BUILD)/eqy_m04 && eqy -f ../../dv/mutants/m04.eqy
 
 clean:
 	rm -rf $(BUILD)

@@ -63,6 +63,14 @@ Failing tests
        the fixed-point rules set the limit. The bits concerned are the least
        reliable ones of the axis, and the error is about 0.25 in natural LLR
        units. The test runs with seed 3, where it fails.
+   * - ``mutants``
+     - Mutant m23 (the negative saturation of a Gram entry returns -1 instead
+       of the least value) survives its test. The branch cannot be reached:
+       each of the eight products of two S11.7 parts is above -2^34, so the
+       rounded sum stays above -2^33. The equivalence tool proves mutants
+       partition by partition from free registers, where the sum is
+       unconstrained, so no proof has run, and the two waivers that the
+       mutant rules allow are taken by m10 and m19 (``dv/mutants/waivers.txt``).
 
 Weaknesses
 ----------

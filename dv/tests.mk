@@ -3,8 +3,8 @@
 MODEL_BUILD := $(BUILD)/model
 comma := ,
 UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,$(t)_sim $(t)_verilator) chol_accuracy
-TOP_TESTS := tb_top_sim tb_top_random tb_top_verilator tb_throughput tb_outer_points tb_malformed_timing
-ALL_TESTS := reg_header test_model python_checks review_cases $(UNIT_TESTS) $(TOP_TESTS)
+TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_outer_points tb_malformed_timing
+ALL_TESTS := reg_header test_model python_checks review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status
 #   $(call run_test,NAME,COMMAND)
@@ -60,8 +60,8 @@ t-chol-accuracy: t-tb_chol-verilator
 
 test-units: $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
 
-# Top-level testbench: every test but throughput in the simulator, from a
-# random start state, and in Verilator; throughput alone in the simulator
+# Top-level testbench: the default tests in the simulator and from a random
+# start state, throughput and the single directed tests on their own
 TOP_F := dv/tb/tb.f
 TOP_VL := $(BUILD)/tb_top_vl
 
@@ -85,5 +85,18 @@ t-tb-outer-points: $(LOGS)/expected.txt
 t-tb-malformed-timing: $(LOGS)/expected.txt
 	$(call run_test,tb_malformed_timing,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,5,+seed=5 +test=malformed_timing))
 
-test-top: t-tb_top-sim t-tb_top-random t-tb_top-verilator t-tb-throughput t-tb-outer-points \
-	t-tb-malformed-timing
+# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test
+test-mutants: $(LOGS)/expected.txt
+	$(call run_test,mutants,$(PYTHON) scripts/mutants.py --build $(abspath $(BUILD))/mutants run \
+		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt)
+
+test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-outer-points t-tb-malformed-timing
+
+# The top-level testbench in Verilator, outside make test because the C++
+# build of the whole design takes about 20 minutes on eight cores
+test-verilator-top:
+	@rm -rf $(LOGS)
+	@mkdir -p $(LOGS)
+	@echo tb_top_verilator > $(LOGS)/expected.txt
+	@$(MAKE) --no-print-directory t-tb_top-verilator
+	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt

@@ -1,0 +1,14 @@
+# Equivalence of mutant m04 with the RTL, run from build/eqy_m04 by make mutants-equivalence
+
+[gold]
+read_slang -I ../../rtl ../../rtl/vol_pkg.sv ../../rtl/vol_dma_fifo.sv ../../rtl/vol_seq_end.sv gold.sv --top vol_seq
+prep -top vol_seq
+
+[gate]
+read_slang -I ../../rtl ../../rtl/vol_pkg.sv ../../rtl/vol_dma_fifo.sv ../../rtl/vol_seq_end.sv gate.sv --top vol_seq
+prep -top vol_seq
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
