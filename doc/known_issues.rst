@@ -30,6 +30,12 @@ Features not built
        ``delta`` with a flag and the ``CNT_WHITEN`` counter.
    * - Layer pivots at three and four layers
      - Specified and computed for ``NT <= 2`` only.
+   * - Top-level testbench in Verilator
+     - ``make test`` runs the top-level testbench in the simulator, in four
+       states and from a random start state, and runs every unit testbench in
+       Verilator too. The top-level run in Verilator is the separate target
+       ``make test-verilator-top``, because the C++ build of the whole design
+       takes about 20 minutes on eight cores.
    * - Coverage, formal proofs, layout
      - The ``coverage``, ``formal`` and ``pnr`` make targets do not exist yet,
        so line and branch coverage, the proofs and the routed layout with its
