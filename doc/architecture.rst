@@ -600,9 +600,17 @@ noise level is clamped to ``(m, e) = (m_f, e_f)`` and the group is flagged and
 counted. Otherwise ``(m, e) = (m_n, e_n)``. Because ``N0_FLOOR`` is at least
 1024 squared LSBs and the covariance fits 16 bits, ``e`` stays within 5 to 16.
 
-In this release the whitening matrix is the identity. The noise covariance
-off-diagonal entries are read and ignored. ``doc/known_issues.rst`` lists the
-whitening rules that are planned.
+In this release the whitening matrix is the identity, and the off-diagonal
+entries of the covariance are read and ignored. The whitening, when it is
+built, follows two rules besides the factorization of the plan:
+
+* When the N0 clamp acts, ``N0_FLOOR - trace(R)/NR`` is added to every
+  diagonal entry of ``R`` before it is normalized and factored, so a zero
+  covariance gives ``W = I`` and the clamp is not undone by the whitening gain.
+* Every pivot of the whitening factorization is floored at the loading
+  ``delta`` before its inverse square root, with a flag and the
+  ``CNT_WHITEN`` counter, so a rounded covariance that is not positive
+  definite still gives a bounded ``W``.
 
 Gram and matched filter
 -----------------------

@@ -130,8 +130,9 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - high
      - With a zero covariance the whitening gain undoes the N0 clamp, so LLRs
        are 65 times too confident.
-     - When the clamp acts, the difference to the floor will be added to the
-       covariance diagonal before whitening. The whitening is not built.
+     - When the clamp acts, the difference to the floor is added to the
+       covariance diagonal before whitening (rule in ``doc/architecture.rst``).
+       The whitening is not built.
      - Stress job with zero covariance (planned with the whitening).
    * - R2-3
      - high
@@ -139,18 +140,21 @@ as "planned" does not exist yet, and its finding is open until it runs.
        last REs are still in the pipeline, so their LLRs use the wrong scale.
      - Job fields travel with every RE and the group constants are attached at
        the chbuf read, so nothing downstream is looked up by half.
-     - Three one-group jobs with different LLR scales under slow writes
-       (planned).
+     - ``context_reuse`` in ``tb_top_sim``: three one-group jobs with LLR
+       scales 8 and 2 under write responses 300 to 600 cycles late,
+       bit-exact.
    * - R2-4
      - high
      - A rounded covariance that is not positive definite makes a whitening
        pivot negative.
-     - Whitening pivots will be floored at the loading, with a flag and a
-       counter. The whitening is not built.
+     - Whitening pivots are floored at the loading, with a flag and a counter
+       (rule in ``doc/architecture.rst``). The whitening is not built.
      - Directed covariance case (planned with the whitening).
    * - R2-5
      - high
      - Groups of 48 and 12 subcarriers alternating at one symbol make detection
        wait 144 cycles per pair of groups.
-     - Under study in the sequencer (see ``doc/known_issues.rst``).
-     - Throughput test with NSC = 60, NSYM = 1, density 1 (planned).
+     - The preparation of a half starts during the last symbol of its
+       occupant, and ``vol_chbuf`` writes each entry after its last read.
+       This cuts the wait but does not remove it (``doc/known_issues.rst``).
+     - ``short_groups`` in ``tb_top_sim``: 16 jobs at 6.18 cycles/RE.

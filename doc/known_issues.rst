@@ -24,10 +24,11 @@ Features not built
        SINR are driven to zero by ``vol_mf``.
    * - Noise whitening
      - The whitening matrix is the identity, and the off-diagonal covariance
-       is ignored. Two rules are planned for it: when the N0 clamp acts, the
-       difference to the floor is added to the covariance diagonal before the
-       factorization, and every whitening pivot is floored at the loading
-       ``delta`` with a flag and the ``CNT_WHITEN`` counter.
+       is ignored. Its two robustness rules are in the Ingest section of
+       ``doc/architecture.rst``.
+   * - Purge threshold
+     - ``vol_mf`` drives the purge threshold ``T = D(sh_d)`` to zero. Its
+       fixed-point rule comes with the trellis search.
    * - Layer pivots at three and four layers
      - Specified and computed for ``NT <= 2`` only.
    * - Top-level testbench in Verilator
@@ -77,6 +78,26 @@ Failing tests
        partition by partition from free registers, where the sum is
        unconstrained, so no proof has run, and the two waivers that the
        mutant rules allow are taken by m10 and m19 (``dv/mutants/waivers.txt``).
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Best figure
+   * - Preparation of 48 estimates with both orderings in 192 cycles,
+       latency included, at ``NT <= 2``
+     - 186 cycles for 48 estimates plus about 77 cycles of latency
+       (``tb_chol``). The sequencer starts the preparation of a half during
+       the last symbol of its occupant, which hides most of it, but short
+       streams still wait: two-layer 256-QAM jobs of NSC 96 at NSYM 1 and
+       one estimate per subcarrier run at 6.01 cycles/RE (``make test``,
+       ``tb_throughput``), and jobs of NSC 60 at NSYM 1 at 6.18 cycles/RE
+       overall and 5.56 between the first and last job end (``make test``,
+       ``tb_top_sim``, short_groups), against 4 cycles/RE of detection.
 
 Weaknesses
 ----------
