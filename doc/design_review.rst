@@ -26,14 +26,17 @@ as "planned" does not exist yet, and its finding is open until it runs.
        and the decision-feedback target is scaled by ``kappa``.
      - ``test_model`` outer-point case per modulation and ``check_demod``
        (single-layer signs against py3gpp and NumPy), both in ``make test``.
-       A top-level outer-point test is planned.
+       ``tb_outer_points`` runs noise-free outer points of every modulation
+       at one and two layers at the top level (known failure at one seed,
+       ``doc/known_issues.rst``).
    * - DR-2
      - high
      - Factors scaled by ``2^-e`` with an unscaled matched filter collapse the
        decisions inward when ``N0 = 1/16``.
      - The matched filter is scaled by ``4^-e``, so targets and metrics are in
        lane units.
-     - A top-level sweep of N0 over eight powers of four is planned.
+     - ``n0_sweep`` in ``tb_top_sim``: N0 over eight powers of four (4^6 to
+       4^13), bit-exact, signs against the double-precision path.
    * - DR-3
      - medium
      - Linear-mode metrics in LLR units are scaled again by ``K_out``.
@@ -63,8 +66,9 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - Remaining records are delivered zero-filled and poisoned, writes are
        dropped, and the job ends at its normal time with its code.
      - ``tb_dma`` error cases and ``tb_bus_error`` (SLVERR and DECERR on a
-       sample read and an LLR write, next job bit-exact). The error on the
-       next job's channel read and the equal ``CYCLES`` are planned.
+       sample read and an LLR write, next job bit-exact) and
+       ``bus_error_more`` (an error on the next job's channel read during the
+       current detection, and ``CYCLES`` equal to a clean run).
    * - DR-7
      - high
      - Job-end state looked up by chbuf half is overwritten by the next-but-one
@@ -74,8 +78,8 @@ as "planned" does not exist yet, and its finding is open until it runs.
        deep as the queue. A malformed job takes no group.
      - ``tb_stream`` (four jobs with 90 to 120 cycles of latency, every
        status record) and ``tb_malformed`` (good, malformed and good in a row,
-       codes, error log and order). The timing comparison with a good-good
-       stream is planned.
+       codes, error log and order). ``tb_malformed_timing`` compares the third
+       job's ``CYCLES`` and status-write cycle with a good-good stream.
    * - DR-8
      - high
      - A drain at every group boundary costs 5.33 cycles per RE at one symbol.
