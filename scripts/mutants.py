@@ -461,10 +461,26 @@ def read_waivers(path):
     return waivers
 
 
+def list_words(root, path):
+    """Every word of a file list, with the lists it names by -f."""
+    words = (root / path).read_text().split()
+    found = []
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            found += list_words(root, words[index + 1])
+        else:
+            found.append(word)
+    return found
+
+
 def bench_lists(root):
     """Map each bench of the test list to its file list."""
     text = (root / "dv" / "tests.mk").read_text()
-    return dict(re.findall(r"\$\(call bench,(\w+),([^,]+),", text))
+    lists = dict(re.findall(r"\$\(call bench,(\w+),([^,]+),", text))
+    top = re.search(r"^TOP_F := (\S+)", text, re.M)
+    if top and re.search(r"^t-tb_top-sim:", text, re.M):
+        lists[TOP_TEST] = top.group(1)
+    return lists
 
 
 def copy_tree(root, target, build):
@@ -554,7 +570,7 @@ def run_one(row, args, lists):
     # Check that the test exists and reads the mutated file
     if test not in lists:
         return row, "no test", f"{test} is not in the test list", 0.0
-    if row["file"] not in (args.root / lists[test]).read_text().split():
+    if row["file"] not in list_words(args.root, lists[test]):
         return row, "no test", f"{test} does not read {row['file']}", 0.0
     tree = pathlib.Path(args.build) / row["id"]
     copy_tree(args.root, tree, args.build)
