@@ -59,7 +59,7 @@ module tb_chol;
     int which
   );
 
-  localparam int unsigned NumClasses = 7;
+  localparam int unsigned NumClasses = 8;
   localparam int unsigned TimeoutCycles = 2_000_000;
 
   logic clk;
@@ -298,6 +298,12 @@ module tb_chol;
             h_im[r][l] = ($urandom_range(1) != 0) ? 32767 : -32768;
           end
         end
+        7: begin
+          h_re[r][0] = ($urandom_range(1) != 0) ? 32767 : -32767;
+          h_im[r][0] = ($urandom_range(1) != 0) ? 32767 : -32767;
+          h_re[r][nt-1] = -h_re[r][0];
+          h_im[r][nt-1] = -h_im[r][0];
+        end
         default: ;
       endcase
     end
@@ -341,7 +347,8 @@ module tb_chol;
     h.half = half_next;
     h.n_est = EstIdxW'(n_est);
     h.n0_m = N0MantW'(rand_range(16384, 65535));
-    h.n0_e = N0ExpW'(rand_range(-4, 16));
+    // Take the least exponent for opposite full-scale columns, so the Gram entries saturate
+    h.n0_e = (cls_fixed == 7) ? N0ExpW'(-4) : N0ExpW'(rand_range(-4, 16));
     h.exp_ch = ExpW'($urandom);
     for (int s = 0; s < MaxSym; s++) h.exp_sym[s] = ExpW'($urandom);
     h.pivot_floor = ($urandom_range(3) == 0) ? '0 : PivotFloorW'($urandom_range(2048));
