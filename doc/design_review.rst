@@ -161,4 +161,5 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - The preparation of a half starts during the last symbol of its
        occupant, and ``vol_chbuf`` writes each entry after its last read.
        This cuts the wait but does not remove it (``doc/known_issues.rst``).
-     - ``short_groups`` in ``tb_top_sim``: 16 jobs at 6.18 cycles/RE.
+     - ``short_groups`` in ``tb_top_sim`` (``make test``): 16 jobs at 6.18
+       cycles/RE.

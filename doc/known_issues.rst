@@ -90,8 +90,9 @@ Missed targets
      - Best figure
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
-     - 186 cycles for 48 estimates plus about 77 cycles of latency
-       (``tb_chol``). The sequencer starts the preparation of a half during
+     - 186 cycles for 48 estimates plus about 77 cycles of latency, from a
+       run of the factor unit during design; ``make test`` does not print
+       this figure. The sequencer starts the preparation of a half during
        the last symbol of its occupant, which hides most of it, but short
        streams still wait: two-layer 256-QAM jobs of NSC 96 at NSYM 1 and
        one estimate per subcarrier run at 6.01 cycles/RE (``make test``,
