@@ -1571,11 +1571,15 @@ module tb;
     $display("[%0d] %0d LLRs with a double-path magnitude of %.0f or more, %0d signs differ",
              cycle, compared, SignLimit, differ);
 
-    // Report jobs with a priori input without a check, because the decision-feedback slice
-    // ignores the sliced layer's prior, and a slice that tips differently in double precision
-    // then moves the LLR by the whole prior cost
-    $display("[%0d] with a priori input, not checked: %0d of %0d signs differ, first %s", cycle,
-             prior_differ, prior_compared, prior_first);
+    // Check jobs with a priori input too, since the slice takes the sliced layer's prior
+    $display("[%0d] with a priori input: %0d of %0d signs differ, first %s", cycle, prior_differ,
+             prior_compared, prior_first);
+    check(group, prior_differ == 0, $sformatf(
+          "%0d of %0d LLR signs with a priori input differ from the double-precision path, first: %s",
+          prior_differ,
+          prior_compared,
+          prior_first
+          ));
     check(group, compared > 0 && differ == 0, $sformatf(
           "%0d of %0d LLR signs differ from the double-precision path, first: %s",
           differ,
