@@ -63,7 +63,6 @@ module vol_seq_end
   logic [Depth-1:0][WrCntW-1:0] wr_done_q;
   logic [Depth-1:0] tok_done_q;
   logic [Depth-1:0][WrCntW-1:0] beats_done_q;
-  logic [Depth-1:0] malformed_q;
   logic [Depth-1:0] stat_needed_q;
   logic [Depth-1:0] stat_issued_q;
   logic [Depth-1:0] stat_done_q;
@@ -161,7 +160,6 @@ module vol_seq_end
       wr_issued_q <= '0;
       wr_done_q <= '0;
       tok_done_q <= '0;
-      malformed_q <= '0;
       stat_needed_q <= '0;
       stat_issued_q <= '0;
       stat_done_q <= '0;
@@ -171,7 +169,6 @@ module vol_seq_end
         wr_issued_q[tail_idx] <= '0;
         wr_done_q[tail_idx] <= '0;
         tok_done_q[tail_idx] <= alloc_malformed;
-        malformed_q[tail_idx] <= alloc_malformed;
         stat_needed_q[tail_idx] <= alloc_stat_ok;
         stat_issued_q[tail_idx] <= 1'b0;
         stat_done_q[tail_idx] <= 1'b0;
@@ -245,7 +242,7 @@ module vol_seq_end
     stat_rec.code = entry_q[stat_idx].code;
     stat_rec.field = entry_q[stat_idx].field;
     stat_rec.events[EvPoison] = entry_q[stat_idx].code == StatusReadErr;
-    if (malformed_q[stat_idx]) begin
+    if (entry_q[stat_idx].code == StatusMalformed) begin
       stat_rec.cycles = '0;
     end
   end
