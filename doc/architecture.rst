@@ -144,13 +144,16 @@ depends on the job's shape only.
      - ``max(4, passes)``
 
 With ``M`` constellation points, ``S_0 = 1`` and ``S_i = min(U*P, S_(i-1)*M)``
-survivors after depth ``i``, a trellis RE takes
+survivor slots after depth ``i``, a trellis RE takes
 
-  ``passes = sum over i = 1..NT of N_i * ceil(S_(i-1)*M / lanes)``
+  ``passes = sum over i = 1..NT of N_i * ceil(pow2(S_(i-1))*M / lanes)``
 
-where ``lanes`` is the number of metric lanes (256 in the full build) and
-``N_i`` is the number of distinct search prefixes at depth ``i``, because
-orderings that share a prefix search it once.
+where ``pow2(x)`` is the least power of two not below ``x``, ``lanes`` is the
+number of metric lanes (256 in the full build) and ``N_i`` is the number of
+distinct search prefixes at depth ``i``, because orderings that share a prefix
+search it once. The survivor slots of a depth are padded to a power of two so
+that the extended paths of every state fill an aligned block of lanes (see
+Trellis search), which costs passes only when ``P`` is not a power of two.
 
 .. list-table:: Distinct prefixes per depth
    :header-rows: 1
@@ -493,7 +496,7 @@ Fixed-point formats
      - S16.0 (diagonal of the covariance U16.0)
      - ``SampleW``
    * - Scaled channel ``Hs``
-     - S11.7
+     - S11.10
      - ``HsW``
    * - Loaded Gram entry ``g``, pivot ``d``
      - S24.10
@@ -566,12 +569,14 @@ returns the mantissa ``mant`` (U2.14, ``2^14 <= mant < 2^16``) and exponent
 ``isq(X, F)`` returns ``(y, k)`` with ``1/sqrt(X 2^-F)`` approximately
 ``y 2^(-16-k)``, where ``(mant, k) = tofloat(X, F)`` and ``y = ISQ(mant)``::
 
-    i = mant >> 9              (32 to 127)
-    f = mant & 511
-    y = T[i] + (((T[i+1] - T[i]) * f) >>> 9)
+    i = mant >> 7              (128 to 511)
+    f = mant & 127
+    y = T[i] + (((T[i+1] - T[i]) * f) >>> 7)
 
-The table ``T`` has 97 entries, ``T[i] = round(2^16 sqrt(32 / i))`` for
-``i = 32 .. 128``, so ``T[32] = 65536`` and ``T[128] = 32768``. It is a
+The table ``T`` has 385 entries, ``T[i] = round(2^16 sqrt(128 / i))`` for
+``i = 128 .. 512``, so ``T[128] = 65536`` and ``T[512] = 32768``. The
+interpolation error is below 6e-6 of the result, under the rounding of the
+U1.16 output. It is a
 generated constant (``rtl/vol_isq_table.svh``, generator
 ``scripts/gen_isq_table.py``). A reciprocal is the square of ``y``: with
 ``(y, k) = isq(X, F)``, ``r = rnd(y * y, 16)`` is U1.16 and
@@ -623,9 +628,9 @@ Once per group, ``vol_gram`` and ``vol_chol`` form::
 Per estimate, for ``r < NR`` and ``k, l < NT`` (the entries of ``Hs`` and
 ``G`` for other antennas and layers are zero, the loading included)::
 
-    Hs(r,l) = sat(rnd(h(r,l) * CQ, 9 + e), 18)     per component, S11.7
-    g_kk = sat(rnd(sum_r |Hs(r,k)|^2, 4) + load, 34)
-    g_kl = sat(rnd(sum_r conj(Hs(r,k)) * Hs(r,l), 4), 34)    k < l, per part
+    Hs(r,l) = sat(rnd(h(r,l) * CQ, 6 + e), 21)     per component, S11.10
+    g_kk = sat(rnd(sum_r |Hs(r,k)|^2, 10) + load, 34)
+    g_kl = sat(rnd(sum_r conj(Hs(r,k)) * Hs(r,l), 10), 34)    k < l, per part
 
 ``Hs`` never saturates, because the hardware minimum of ``N0_FLOOR`` (1024
 squared LSBs) keeps ``e >= 5`` and ``|h| c_q 2^-e`` below 1024 for every
@@ -633,7 +638,7 @@ squared LSBs) keeps ``e >= 5`` and ``|h| c_q 2^-e`` below 1024 for every
 
 Per RE, with the aligned samples ``y(r)``::
 
-    b_l = sat(rnd(sum_r conj(Hs(r,l)) * y(r), e - 3), 34)   per part, S24.10
+    b_l = sat(rnd(sum_r conj(Hs(r,l)) * y(r), e), 34)       per part, S24.10
 
 Factors
 -------
@@ -708,6 +713,34 @@ ordering::
 
     (ym, km) = isq(m, 14),  rm = rnd(ym * ym, 16)
     pi_k = usat(rnd(d_1 * rm * CQINV, 18), 24)      (U16.8)
+
+At ``NT`` of 3 and 4 some layers are never at depth 1, and each of them is
+taken at depth 2 of an ordering, where
+``[G^-1]_kk = (d_1 + |l_21|^2) / (d_1 d_2)``. With ``d_1``, ``d_2`` and
+``l_21`` of that ordering (the shared ``d_1`` comes from the first ordering
+of the pair)::
+
+    s     = d_1 + rnd(|l_21|^2, 10)
+    (yf, kf) = isq(s, 10),  rf = rnd(yf * yf, 16)
+    f     = min(rnd(d_1 * rf, 10 + 2 kf), 65536)    (U1.16)
+    d_eff = rnd(d_2 * f, 16)
+    pi_k  = usat(rnd(d_eff * rm * CQINV, 18), 24)
+
+.. list-table:: Source of each layer pivot
+   :header-rows: 1
+
+   * - ``NT``
+     - Layer at depth 1 of ordering
+     - Layer at depth 2 of ordering
+   * - 1, 2
+     - layer ``k`` of ordering ``k``
+     -
+   * - 3
+     - 0 of ordering 0, 1 of ordering 2
+     - 2 of ordering 1
+   * - 4
+     - 0 of ordering 0, 2 of ordering 2
+     - 1 of ordering 0, 3 of ordering 2
 
 A layer is erased when ``pi_k < PIVOT_FLOOR``. The estimate reports the
 number of erased layers and its least pivot to ``vol_mon``.
@@ -811,6 +844,139 @@ with ``RK[k] = round(65536 / k)`` for ``k = 1 .. 15``. Without a priori input
 every ``T_j`` is the midpoint ``(a_j - 1) 1024``, so the slice rounds ``z`` to
 the nearest level and clamps it. A tie (``T_j = z``) takes the higher level.
 
+Trellis search
+--------------
+
+Trellis mode searches every ordering of its ``NT`` (see Factors) depth by
+depth, from depth 1 to depth ``NT``, with ``U`` states, ``V = M/U``
+sub-nodes per state and at most ``P`` survivors per state. The reference
+layer of an ordering is the layer at its last depth, and a layer's LLRs come
+only from its own reference ordering.
+
+States and sub-nodes
+~~~~~~~~~~~~~~~~~~~~
+
+With ``u = log2 U``, the state of a symbol is the top ``u`` bits of its label
+(``label >> (q - u)``, so ``b0`` is the top state bit and ``U = 4`` splits the
+constellation by quadrant), and its sub-node is the rest of the label
+(``label & (V - 1)``). A symbol enters the lanes as its level pair, taken from
+its label with the mapping of Symbols and labels.
+
+Search steps
+~~~~~~~~~~~~
+
+Orderings that share their first depths (the first two orderings at
+``NT = 3``, and the pairs at ``NT = 4``, as listed in Factors) search those
+depths once, as one step per depth. At a shared depth the step takes the row,
+the target ``c`` and the inverse pivot of the first ordering of the pair. A
+depth that is not shared is a step of one ordering. The number of steps at
+depth ``i`` is ``N_i`` of the RE slot table.
+
+A step starts from the survivor slots of the step before it (for depth 1, one
+root slot of metric 0 and no symbols). After a shared depth, each ordering of
+the pair continues from the same slots. A slot holds a metric, the symbols of
+the depths so far and a present flag. With ``S`` slots before the step, the
+step has ``S * M`` extended paths, one per slot and symbol. The extended path
+of slot ``k`` (``0 <= k < S``) with symbol ``x`` at depth ``d`` of ordering
+``t`` is evaluated by the lane rule with::
+
+    parent = metric of slot k
+    part   = sat(sum_{j<d} l_dj * s_j, 29)     per part, exact products and sum
+    c      = c_d,   ltab[j] = l_dd * a_j,   costs of layer pi_d
+
+where ``s_j`` are the slot's symbols and ``l``, ``c`` are taken as the step
+takes them. An extended path is present when its slot is present.
+
+Survivor selection
+~~~~~~~~~~~~~~~~~~
+
+At every depth but the last, each state keeps ``Pd = min(P, S * V)``
+survivors, so the step leaves ``U * Pd`` slots, which is ``S_i`` of the RE
+slot formula. The extended paths of a state are its ``S * V`` paths whose
+symbol lies in the state. They are ranked by the key
+
+  (absent, metric, ``k``, sub-node)
+
+in ascending order, where absent is 0 for a present path and 1 otherwise, so
+a present path always ranks before an absent one and ties of metric resolve to
+the lower slot and then the lower sub-node. The state's ``Pd`` best paths in
+this order become slots ``s * Pd`` to ``s * Pd + Pd - 1`` of the next depth
+in rank order, where ``s`` is the state. A slot is present when its path was
+present and it is not purged.
+
+Purge
+~~~~~
+
+With ``PURGE_EN = 1``, a survivor of rank 1 or higher in its state whose
+metric exceeds the step's threshold is purged, and its slot is absent. The
+survivor of rank 0 is never purged, so every state keeps a present slot and
+every later step has a present path in every state. Because survivors are
+ranked by metric, the purged survivors of a state are the last ones of its
+list. Purged paths still take their lanes, so the number of passes does not
+change.
+
+The threshold of ordering ``t`` is the metric ``D_t(x^d)`` of the vector
+``x^d`` of nearest symbols, where ``x^d`` takes at each depth ``d`` the
+nearest level pair of ``sh_d`` of ordering ``t`` (see Substitution). It is
+evaluated with ordering ``t``'s own rows and targets at every depth, shared
+or not, in two parts. ``vol_mf`` forms the quadratic part per ordering::
+
+    part_d = sat(sum_{j<d} l_dj * x_j, 29)                  per part
+    rI, rQ = l_dd * xI_d + partI_d - cI_d,  l_dd * xQ_d + partQ_d - cQ_d
+    eI, eQ = sat(rnd(rI, 4), 15), sat(rnd(rQ, 4), 15)
+    quad_t = usat(sum_d usat(rnd(eI^2 + eQ^2, 8), 20), 20)
+
+where ``xI_d`` and ``xQ_d`` are the amplitudes of ``x_d``. The search adds
+the costs::
+
+    T_t = usat(quad_t + sum_d (costI_(pi_d)[x_d] + costQ_(pi_d)[x_d]), 20)
+
+A step of one ordering takes its ``T_t``, and a shared step the larger
+``T_t`` of the pair. With ``PURGE_EN = 0`` nothing is purged.
+
+Last depth
+~~~~~~~~~~
+
+At the last depth of ordering ``t`` every one of the ``M`` symbols keeps the
+least metric of its present extended paths, whether purged or not. Every
+symbol has at least one present path, so every bit of the reference layer
+sees both hypotheses. These ``M`` metrics are the ordering's final metrics,
+indexed on the grid of Exact mode and reduced to LLRs as in LLR output.
+
+With ``PURGE_EN = 1``, a symbol whose least metric exceeds ``T_t`` counts as
+one recovery, except the best symbol of each state (least metric, ties to the
+lower sub-node), whose path is never purged. The count does not depend on the
+tie rule, because it is, per state, the number of its symbols above ``T_t``
+less one when all of them are. The recoveries of every ordering of an RE are
+added and reported to ``vol_mon``.
+
+At ``NT = 1`` the only depth is the last, so the final metrics are the lane
+metrics of the ``M`` symbols, as in exact mode at ``NT = 1``.
+
+Exhaustive reference
+~~~~~~~~~~~~~~~~~~~~
+
+The fixed-point metric of ordering ``t`` is the chain of lane evaluations that
+the search makes along a full path, with the rows and targets of the steps
+(the first ordering's at shared depths). With ``PURGE_EN = 0`` and
+``U * P >= M^(NT-1)`` every state keeps all of its paths at every depth but
+the last, so the final metric of every symbol is the least metric over all
+``M^(NT-1)`` vectors of the other layers, and the trellis LLRs equal those of
+the exhaustive search over all ``M^NT`` vectors of each reference ordering.
+
+Lane order
+~~~~~~~~~~
+
+The order in which extended paths occupy the lanes sets the passes but no
+result, because the rules above fix every survivor and every final metric.
+The slots of a step are padded to ``S' = pow2(S)`` with absent slots. At a
+depth other than the last, the extended path of state ``s``, slot ``k`` and
+sub-node ``v`` has the index ``(s * S' + k) * V + v``, so that the paths of
+every state fill an aligned block of ``S' * V`` indices. At the last depth
+the index is ``k * M + jI * L + jQ`` for the symbol of level pair
+``(jI, jQ)``. Pass
+``p`` of a step carries indices ``p * lanes`` to ``(p + 1) * lanes - 1``.
+
 LLR output
 ----------
 
@@ -826,9 +992,11 @@ For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
     x     = sign(x) (|x| >> CLIP_SHIFT)               when the RE is clipped
     llr   = 0 when layer l is erased, else min(max(x, -127), 127)
 
-A lane driver delivers the final passes of one RE before any final pass of
-the next RE, in the order in which the REs left the cost stage, and the passes
-of one ordering in ascending pass order. The orderings of one RE may arrive in
+The sweep and the trellis search deliver the final passes of one RE before
+any final pass of the next RE, in the order in which the REs left the cost
+stage, and the passes of one ordering in ascending pass order. The trellis
+search delivers the final metrics of an ordering as final passes on the grid
+of Exact mode. The orderings of one RE may arrive in
 any order.
 
 A positive LLR favours 0. An RE yields ``NT q`` bytes, layer 0 first, each
@@ -841,8 +1009,7 @@ Rules for corner cases
 * The single factor of linear mode uses the natural ordering (0 to ``NT-1``).
 * The second ordering of a pair that shares depths also takes the floored
   pivots ``d`` of the shared depths from the first ordering.
-* A malformed job reports ``WORST_PIVOT = 0xFFFFFF``, and so does a job whose
-  layer pivots are not formed (``NT`` of 3 or 4).
+* A malformed job reports ``WORST_PIVOT = 0xFFFFFF``.
 * In exact mode with a priori input, the depth-2 lane adds the full cost of
   the sliced layer (bias and prior), and the slice thresholds take the prior
   part of the same cost table.

@@ -30,7 +30,7 @@ module vol_mon
     input logic [2:0] erase_count_i,
     input logic recover_valid_i,
     input logic [JobSeqW-1:0] recover_jseq_i,
-    input logic [2:0] recover_count_i,
+    input logic [RecoverW-1:0] recover_count_i,
     input logic [7:0] cnt_clear_i,
     output logic [7:0][31:0] cnt_o
 );
@@ -38,7 +38,7 @@ module vol_mon
   localparam int unsigned Slots = 1 << JobSeqW;
   localparam int unsigned NumCounters = 8;
   localparam int unsigned TotalW = 32;
-  localparam int unsigned IncW = 3;
+  localparam int unsigned IncW = RecoverW;
   localparam logic [PivotW-1:0] PivotNone = '1;
 
   // Cumulative counter order, shared with the register map
@@ -104,8 +104,10 @@ module vol_mon
     clip_next = add_sat16(clip_fresh ? '0 : slot_counts_q[clip_jseq_i].clips, IncW'(1));
     clamp_next = add_sat16(clamp_fresh ? '0 : slot_counts_q[clamp_jseq_i].clamps, IncW'(1));
     whiten_next = add_sat16(whiten_fresh ? '0 : slot_counts_q[whiten_jseq_i].whiten, IncW'(1));
-    floor_next = add_sat16(floor_fresh ? '0 : slot_counts_q[floor_jseq_i].floors, floor_count_i);
-    erase_next = add_sat16(erase_fresh ? '0 : slot_counts_q[erase_jseq_i].erasures, erase_count_i);
+    floor_next =
+        add_sat16(floor_fresh ? '0 : slot_counts_q[floor_jseq_i].floors, IncW'(floor_count_i));
+    erase_next =
+        add_sat16(erase_fresh ? '0 : slot_counts_q[erase_jseq_i].erasures, IncW'(erase_count_i));
     recover_next =
         add_sat16(recover_fresh ? '0 : slot_counts_q[recover_jseq_i].recoveries, recover_count_i);
     floor_pivot = floor_fresh ? PivotNone : slot_pivot_q[floor_jseq_i];

@@ -74,6 +74,7 @@ package vol_pkg;
   localparam int unsigned LaneLatency = 3;
 
   localparam int unsigned JobSeqW = 4;
+  localparam int unsigned RecoverW = 10;  // recoveries of one RE, at most 4 * 255
   localparam int unsigned TagW = 16;
   localparam int unsigned NscW = 12;
   localparam int unsigned SymW = 4;
@@ -95,8 +96,8 @@ package vol_pkg;
   localparam int unsigned ExpW = 4;  // block exponent, unsigned
   localparam int unsigned CovDiagW = 16;  // U16.0
 
-  localparam int unsigned HsW = 18;  // S11.7 scaled channel
-  localparam int unsigned HsFrac = 7;
+  localparam int unsigned HsW = 21;  // S11.10 scaled channel
+  localparam int unsigned HsFrac = 10;
   localparam int unsigned GW = 34;  // S24.10 loaded Gram entry
   localparam int unsigned GFrac = 10;
   localparam int unsigned LW = 24;  // S14.10 factor entry
@@ -660,7 +661,7 @@ package vol_pkg;
     vol_factor_t [MaxOrders-1:0] fac;
     logic [MaxLayers-1:0] erase;
     vol_order_sol_t [MaxOrders-1:0] sol;
-    logic [MetricW-1:0] threshold;
+    logic [MaxOrders-1:0][MetricW-1:0] quad;  // quadratic part of the purge threshold, by ordering
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;  // linear mode estimate, by layer
     logic [MaxLayers-1:0][KinW-1:0] gamma;  // linear mode m * gamma, by layer, U6.12
   } vol_re_sol_t;

@@ -176,7 +176,7 @@ module vol_top
   logic [2:0] llr_erase_count;
   logic trellis_recover_valid;
   logic [JobSeqW-1:0] trellis_recover_jseq;
-  logic [2:0] trellis_recover_count;
+  logic [RecoverW-1:0] trellis_recover_count;
 
   // Mark the last beat of every LLR chunk for the job cycle count
   assign llr_last_beat = llr_dma_beat_valid && llr_dma_beat_ready && llr_dma_beat.last;

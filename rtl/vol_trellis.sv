@@ -31,7 +31,7 @@ module vol_trellis
     // verilator lint_on UNUSEDSIGNAL
     output logic recover_valid_o,
     output logic [JobSeqW-1:0] recover_jseq_o,
-    output logic [2:0] recover_count_o
+    output logic [RecoverW-1:0] recover_count_o
 );
 
   logic exact_mode;
