@@ -703,6 +703,36 @@ package vol_pkg;
     logic [1:0][ProdW-1:0] part;  // partial sum of earlier depths
   } vol_lane_in_t;
 
+  // Pass header of a trellis selection step
+  typedef struct packed {
+    logic first;  // first pass of the step
+    logic last;  // last pass of the step
+    logic [3:0] block_log2;  // log2 of the lanes of one state's block
+    logic [4:0] pd;  // survivors per state
+    logic [4:0] states;  // U
+    logic purge_en;
+    logic [MetricW-1:0] threshold;
+  } vol_sel_head_t;
+
+  // Survivor of a trellis step, in slot order state * Pd + rank
+  typedef struct packed {
+    logic valid;  // slot exists
+    logic present;  // path present and not purged
+    logic [MetricW-1:0] metric;
+    logic [3:0] state;
+    logic [11:0] index;  // index within the state's block, slot * V + sub-node
+  } vol_surv_t;
+
+  // Pass header of a trellis last-depth step
+  typedef struct packed {
+    logic first;
+    logic last;
+    vol_mod_e modulation;
+    logic [4:0] states;
+    logic purge_en;
+    logic [MetricW-1:0] threshold;
+  } vol_last_head_t;
+
   // RE context that the LLR output stage needs, with each final pass
   typedef struct packed {
     vol_re_tok_t tok;
