@@ -21,11 +21,13 @@ $(LOGS)/expected.txt:
 test-header: $(LOGS)/expected.txt
 	$(call run_test,reg_header,$(PYTHON) scripts/gen_reg_header.py $(BUILD)/vol_regs.h && diff sw/vol_regs.h $(BUILD)/vol_regs.h && echo reg_header: 1 passed$(comma) 0 failed)
 
-# Reference model
+# Reference model. Its library and programs are built here once, and every
+# later user of the model build folder depends on this target, so that a
+# parallel make never relinks a binary while another target runs it.
 test-model: $(LOGS)/expected.txt
-	$(call run_test,test_model,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) test)
+	$(call run_test,test_model,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) all lib test)
 
-test-python: $(LOGS)/expected.txt
+test-python: test-model
 	$(call run_test,python_checks,VOL_BUILD=$(abspath $(MODEL_BUILD)) $(PYTHON) dv/python/run_all.py)
 	$(call run_test,review_cases,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) \
 		$(abspath $(MODEL_BUILD))/libvol_model.so && VOL_BUILD=$(abspath $(MODEL_BUILD)) \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the model self-test and every Python check."""
+"""Run every Python check of the reference model."""
 
 import os
 import subprocess
@@ -19,11 +19,8 @@ def main():
     here = os.path.dirname(os.path.abspath(__file__))
     results = []
 
-    # Build and run the C self-test
-    start = time.time()
-    print("== test_model", flush=True)
-    rc = subprocess.run(["make", "-s", "-C", volmodel.MODEL_DIR, "BUILD=" + volmodel.BUILD, "test"]).returncode
-    results.append(("test_model", rc, time.time() - start))
+    # Build the shared library once before the checks load it
+    volmodel.load()
 
     for name in CHECKS:
         start = time.time()
