@@ -399,6 +399,8 @@ def draw(args):
     # Collect the candidate lines of both groups
     pool = [c for c in candidates(root)
             if (c["file"], c["line"]) not in taken and (c["file"], c["old"]) not in taken]
+    if args.files:
+        pool = [c for c in pool if c["file"] in set(args.files)]
     by_key = {f"{c['file']}:{c['line']}": c for c in pool}
     groups = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     print(f"draw: {len(pool)} candidate lines in "
@@ -715,6 +717,8 @@ def main():
     draw_parser = commands.add_parser("draw", help="append drawn mutants to the table")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, required=True)
+    draw_parser.add_argument("--files", nargs="*", default=[],
+                             help="draw only from these RTL files (default every unit)")
 
     run_parser = commands.add_parser("run", help="run mutants against their tests")
     run_parser.add_argument("--units", nargs="*", default=[])
