@@ -977,6 +977,37 @@ the index is ``k * M + jI * L + jQ`` for the symbol of level pair
 ``(jI, jQ)``. Pass
 ``p`` of a step carries indices ``p * lanes`` to ``(p + 1) * lanes - 1``.
 
+Linear mode
+-----------
+
+Linear mode detects each layer from its own unconstrained estimate, without
+the lanes. ``vol_chol`` forms the factors of every ordering of trellis mode
+for the job's ``NT``, so that every layer gets its pivot ``pi_k`` by the rules
+of Factors, and ``vol_mf`` substitutes with the first ordering only. That
+ordering is the natural one (0 to ``NT-1``), so ``sh`` at depth ``k`` is the
+estimate of layer ``k``.
+
+Per RE and layer ``k``, the estimate is unbiased and weighted by its
+post-detection SINR ``gamma_k = pi_k - 1``::
+
+    g        = max(pi_k - 256, 1)                      (U16.8, gamma_k)
+    (yg, kg) = isq(g, 8),  rg = rnd(yg * yg, 16)
+    q        = rnd(pi_k * rg, 8 + 2 kg)                (U9.16, pi_k / gamma_k)
+    xt       = sat(rnd(sh_k * q, 16), 16)              per part, S6.10
+    w        = usat(rnd(mcq2 * g, 20), 20)             (U16.4, m c_q^2 gamma_k)
+
+For each axis and level ``j`` of the layer, with the amplitude ``a_j``::
+
+    d      = xt - 1024 a_j
+    lin[j] = usat(rnd(w * d^2, 20), 20)
+    min[j] = usat(lin[j] + prior[j], 20)
+
+where ``prior[j]`` is the a priori part of the cost table (the bias term is
+not used in linear mode, because ``xt`` is already unbiased). The LLRs of the
+layer's bits on that axis follow LLR output with these per-PAM minima, since
+the terms of the other axis cancel in every difference. Erasure, clip
+scale-down, extrinsic output and saturation are those of the other modes.
+
 LLR output
 ----------
 
@@ -1006,7 +1037,6 @@ the minimum over every symbol whose bit ``b`` has the given value.
 Rules for corner cases
 ----------------------
 
-* The single factor of linear mode uses the natural ordering (0 to ``NT-1``).
 * The second ordering of a pair that shares depths also takes the floored
   pivots ``d`` of the shared depths from the first ordering.
 * A malformed job reports ``WORST_PIVOT = 0xFFFFFF``.

@@ -20,8 +20,9 @@ Features not built
        its fixed-point rules (purge threshold, best-p selection and its
        tie-break order, recovery) are not yet specified.
    * - Linear mode
-     - Not built and not specified in fixed point. The linear estimate and its
-       SINR are driven to zero by ``vol_mf``.
+     - Specified in fixed point (Linear mode in ``doc/architecture.rst``) but
+       not built. The linear estimate and its SINR are driven to zero by
+       ``vol_mf``, and the model returns no result for a linear job.
    * - Noise whitening
      - The whitening matrix is the identity, and the off-diagonal covariance
        is ignored. Its two robustness rules are in the Ingest section of
