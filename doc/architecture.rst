@@ -606,16 +606,60 @@ counted. Otherwise ``(m, e) = (m_n, e_n)``. Because ``N0_FLOOR`` is at least
 1024 squared LSBs and the covariance fits 16 bits, ``e`` stays within 5 to 16.
 
 In this release the whitening matrix is the identity, and the off-diagonal
-entries of the covariance are read and ignored. The whitening, when it is
-built, follows two rules besides the factorization of the plan:
+entries of the covariance are read and ignored. The rules below specify the
+whitening that replaces it.
 
-* When the N0 clamp acts, ``N0_FLOOR - trace(R)/NR`` is added to every
-  diagonal entry of ``R`` before it is normalized and factored, so a zero
-  covariance gives ``W = I`` and the clamp is not undone by the whitening gain.
-* Every pivot of the whitening factorization is floored at the loading
-  ``delta`` before its inverse square root, with a flag and the
-  ``CNT_WHITEN`` counter, so a rounded covariance that is not positive
-  definite still gives a bounded ``W``.
+Noise whitening
+~~~~~~~~~~~~~~~
+
+Per group, the covariance is normalized by the noise level and factored with
+a diagonal loading, and its inverse factor whitens the channel during prep
+and the samples of every RE. With ``(ym, km) = isq(m, 14)`` and
+``rm = rnd(ym * ym, 16)``, every entry of ``R`` (the diagonal ``R_rr`` and
+the off-diagonal ``R_rs``, ``r < s < NR``, per part) is brought to S4.14::
+
+    rho_rs = sat(rnd(R_rs * rm, 2 + 2 e_h + 2 e - e_R), 18)
+
+When the N0 clamp acted, every diagonal entry is raised by the shortfall of
+the mean, so that a zero covariance gives the identity::
+
+    a      = 16384 - rnd((rho_00 + ... + rho_(NR-1)(NR-1)) * RCP[NR], 16)
+    rho_rr = sat(rho_rr + max(a, 0), 18)
+
+The loaded matrix ``A = rho + rnd(DELTA, 2) I`` (upper entries the conjugates
+of the lower ones) is factored as ``A = L L^H`` with ``L`` lower triangular,
+from the first antenna on, and each pivot is floored at the loading::
+
+    for j = 0 .. NR-1:
+        d_j        = A_jj - sum_{k<j} rnd(|L_jk|^2, 14)
+        d_j        = max(d_j, rnd(DELTA, 2))          floored: flag the group
+        (y_j, k_j) = isq(d_j, 14)
+        L_jj       = rnd(d_j * y_j, 16 + k_j)
+        L_ij       = sat(rnd((A_ij - sum_{k<j} rnd(L_ik * conj(L_jk), 14)) * y_j,
+                             16 + k_j), 26)          i > j, per part
+
+The inverse factor ``V = L^-1`` is lower triangular, and the whitening matrix
+is ``W = sqrt(1 + delta) V``, all in S16.14::
+
+    V_jj = rnd(y_j, 2 + k_j)
+    V_ij = sat(rnd(-(sum_{k=j}^{i-1} rnd(L_ik * V_kj, 14)) * y_i, 16 + k_i), 30)   i > j
+    (yd, kd) = isq(65536 + DELTA, 16),  cd = rnd((65536 + DELTA) * yd, 16 + kd)
+    W_ij = sat(rnd(V_ij * cd, 16), 30)                                              j <= i
+
+White noise gives ``rho = I``, ``L = sqrt(1 + delta) I`` and ``W = I`` up to
+one LSB. A group with a floored pivot is counted once in ``WHITEN``.
+
+``W`` replaces the channel entries and the samples before every later rule of
+this document. Each channel entry and each aligned sample vector becomes::
+
+    hw(r, l) = sat(rnd(sum_{s<=r} W_rs * h(s, l), 14), 24)     per part
+    yw(r)    = sat(rnd(sum_{s<=r} W_rs * y(s), 14), 24)        per part
+
+and ``hw``, ``yw`` take the place of ``h`` and ``y`` in Gram and matched
+filter. Clip detection uses the samples as read, before whitening. Because
+the whitening gain reaches ``sqrt(1 + 1/delta)``, a whitened channel can
+saturate ``Hs``, so the claim of Gram and matched filter that ``Hs`` never
+saturates holds for white noise only.
 
 Gram and matched filter
 -----------------------

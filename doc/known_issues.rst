@@ -24,9 +24,9 @@ Features not built
        not built. The linear estimate and its SINR are driven to zero by
        ``vol_mf``, and the model returns no result for a linear job.
    * - Noise whitening
-     - The whitening matrix is the identity, and the off-diagonal covariance
-       is ignored. Its two robustness rules are in the Ingest section of
-       ``doc/architecture.rst``.
+     - Specified in fixed point (Noise whitening in ``doc/architecture.rst``)
+       but not built. The whitening matrix is the identity, and the
+       off-diagonal covariance is ignored.
    * - Purge threshold
      - ``vol_mf`` drives the purge threshold ``T = D(sh_d)`` to zero. Its
        fixed-point rule comes with the trellis search.
