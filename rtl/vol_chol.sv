@@ -29,6 +29,8 @@ module vol_chol
   // until written, so six cover one estimate per 4 cycles with margin
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned RingSlots = 13;
+  localparam int unsigned RingSlotW = $clog2(RingSlots);
 
   typedef enum logic [1:0] {
     GrpIdle,
@@ -137,11 +139,18 @@ module vol_chol
   logic ret_last;
   logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] ret_hs;
   vol_factor_t [MaxOrders-1:0] ret_fac;
-  logic [1:0][GW-1:0] ret_d1;
+  logic [RingSlotW-1:0] ret_slot;
+  logic [2:0][GW-1:0] ret_d1;
   logic [1:0][GW-1:0] ret_d2;
   logic [2:0] ret_nt;
   vol_mode_e ret_mode;
   meta_t ret_meta;
+  logic deep_valid;
+  logic [RingSlotW-1:0] deep_slot;
+  logic deep_lane;
+  logic [GW-1:0] deep_d1;
+  logic [GW-1:0] deep_d2;
+  logic [1:0][LW-1:0] deep_l21;
 
   assign gram_ready_o = (grp_state_q == GrpOpen) && ring_ready;
   assign gram_fire = gram_valid_i && gram_ready_o;
@@ -157,7 +166,8 @@ module vol_chol
 
   vol_chol_ring #(
       .Cfg   (Cfg),
-      .meta_t(meta_t)
+      .meta_t(meta_t),
+      .Slots (RingSlots)
   ) u_ring (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -175,11 +185,18 @@ module vol_chol
       .ret_last_o  (ret_last),
       .ret_hs_o    (ret_hs),
       .ret_fac_o   (ret_fac),
+      .ret_slot_o  (ret_slot),
       .ret_d1_o    (ret_d1),
       .ret_d2_o    (ret_d2),
       .ret_nt_o    (ret_nt),
       .ret_mode_o  (ret_mode),
-      .ret_meta_o  (ret_meta)
+      .ret_meta_o  (ret_meta),
+      .deep_valid_o(deep_valid),
+      .deep_slot_o (deep_slot),
+      .deep_lane_o (deep_lane),
+      .deep_d1_o   (deep_d1),
+      .deep_d2_o   (deep_d2),
+      .deep_l21_o  (deep_l21)
   );
 
   // ---------------------------------------------------------------------------
@@ -203,6 +220,43 @@ module vol_chol
   logic [1:0][IsqW-1:0] ret_im2;
   logic [1:0][IsqExpW-1:0] ret_ie2;
 
+  // Depth-2 pivots wait per ring slot until the estimate retires
+  typedef struct packed {
+    logic [RingSlotW-1:0] slot;
+    logic lane;
+  } deep_tag_t;
+
+  deep_tag_t deep_tag;
+  logic deff_valid;
+  deep_tag_t deff_tag;
+  logic [GW-1:0] deff;
+  logic [RingSlots-1:0][1:0][GW-1:0] deff_q;
+  logic [RingSlots-1:0] deep_pending_q;
+
+  assign deep_tag.slot = deep_slot;
+  assign deep_tag.lane = deep_lane;
+
+  always_ff @(posedge clk_i) begin
+    if (deff_valid) begin
+      deff_q[deff_tag.slot][deff_tag.lane] <= deff;
+    end
+  end
+
+  // Track requests without a result, for the assertions only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deep_pending_q <= '0;
+    end else begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        if (deep_valid && deep_slot == RingSlotW'(slot)) begin
+          deep_pending_q[slot] <= 1'b1;
+        end else if (deff_valid && deff_tag.slot == RingSlotW'(slot)) begin
+          deep_pending_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < 2; t++) begin
       ret_l21[t] = ret_fac[t].l_off[0];
@@ -212,34 +266,44 @@ module vol_chol
   end
 
   vol_chol_post #(
-      .Cfg  (Cfg),
-      .tag_t(logic [OutPtrW-1:0])
+      .Cfg       (Cfg),
+      .tag_t     (logic [OutPtrW-1:0]),
+      .deep_tag_t(deep_tag_t)
   ) u_post (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ret_valid),
-      .d1_i       (ret_d1),
-      .d2_i       (ret_d2),
-      .l21_i      (ret_l21),
-      .im2_i      (ret_im2),
-      .ie2_i      (ret_ie2),
-      .load_i     (ret_meta.load),
-      .rm_i       (ret_meta.rm),
-      .mod_i      (ret_meta.modulation),
-      .floor_i    (ret_meta.pivot_floor),
-      .nt_i       (ret_nt),
-      .mode_i     (ret_mode),
-      .tag_i      (out_wr_q),
-      .out_valid_o(post_valid),
-      .kappa_o    (post_kappa),
-      .dfe_o      (post_dfe),
-      .winv_m_o   (post_winv_m),
-      .winv_e_o   (post_winv_e),
-      .pivot_o    (post_pivot),
-      .erase_o    (post_erase),
-      .count_o    (post_count),
-      .pivot_min_o(post_min),
-      .tag_o      (post_tag)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .deep_valid_i(deep_valid),
+      .deep_tag_i  (deep_tag),
+      .deep_d1_i   (deep_d1),
+      .deep_d2_i   (deep_d2),
+      .deep_l21_i  (deep_l21),
+      .deep_valid_o(deff_valid),
+      .deep_tag_o  (deff_tag),
+      .deep_deff_o (deff),
+      .in_valid_i  (ret_valid),
+      .d1_i        (ret_d1),
+      .deff_i      (deff_q[ret_slot]),
+      .d2_i        (ret_d2),
+      .l21_i       (ret_l21),
+      .im2_i       (ret_im2),
+      .ie2_i       (ret_ie2),
+      .load_i      (ret_meta.load),
+      .rm_i        (ret_meta.rm),
+      .mod_i       (ret_meta.modulation),
+      .floor_i     (ret_meta.pivot_floor),
+      .nt_i        (ret_nt),
+      .mode_i      (ret_mode),
+      .tag_i       (out_wr_q),
+      .out_valid_o (post_valid),
+      .kappa_o     (post_kappa),
+      .dfe_o       (post_dfe),
+      .winv_m_o    (post_winv_m),
+      .winv_e_o    (post_winv_e),
+      .pivot_o     (post_pivot),
+      .erase_o     (post_erase),
+      .count_o     (post_count),
+      .pivot_min_o (post_min),
+      .tag_o       (post_tag)
   );
 
   // ---------------------------------------------------------------------------
@@ -372,6 +436,10 @@ module vol_chol
   // Results come back in the order of retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid |-> !out_done_q[post_tag])
   else $error("vol_chol: result for a finished entry");
+
+  // Depth-2 pivots are ready before their estimate retires
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid |-> !deep_pending_q[ret_slot])
+  else $error("vol_chol: depth-2 pivot late for its estimate");
 
   // Estimates follow the header of their group
   assert property (@(posedge clk_i) disable iff (!rst_ni) gram_fire |-> gram_i.half == grp_q.half)

@@ -7,7 +7,11 @@ module vol_chol_ring
     // verilator lint_off UNUSEDPARAM
     parameter vol_cfg_t Cfg = VolCfgDefault,
     // verilator lint_on UNUSEDPARAM
-    parameter type meta_t = logic
+    parameter type meta_t = logic,
+    // One slot longer than the loop, and odd so that estimates arriving every
+    // 4 or 12 cycles land on distinct slots
+    parameter int unsigned Slots = 13,
+    localparam int unsigned SlotW = $clog2(Slots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,17 +32,20 @@ module vol_chol_ring
     output logic ret_last_o,
     output logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] ret_hs_o,
     output vol_factor_t [MaxOrders-1:0] ret_fac_o,
-    output logic [1:0][GW-1:0] ret_d1_o,
+    output logic [SlotW-1:0] ret_slot_o,
+    output logic [2:0][GW-1:0] ret_d1_o,
     output logic [1:0][GW-1:0] ret_d2_o,
     output logic [2:0] ret_nt_o,
     output vol_mode_e ret_mode_o,
-    output meta_t ret_meta_o
+    output meta_t ret_meta_o,
+    output logic deep_valid_o,
+    output logic [SlotW-1:0] deep_slot_o,
+    output logic deep_lane_o,
+    output logic [GW-1:0] deep_d1_o,
+    output logic [GW-1:0] deep_d2_o,
+    output logic [1:0][LW-1:0] deep_l21_o
 );
 
-  // The ring is one slot longer than the loop, and its length is odd so that
-  // estimates arriving every 4 or 12 cycles land on distinct slots
-  localparam int unsigned Slots = 13;
-  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned StepW = 4;
   localparam int unsigned SeqW = SlotW + 1;
   localparam int unsigned MatW = GW + 1;
@@ -223,7 +230,7 @@ module vol_chol_ring
   mat_t work_cur;
   logic [Slots-1:0][MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_q;
   vol_factor_t [Slots-1:0][MaxOrders-1:0] fac_q;
-  logic [Slots-1:0][1:0][1:0][GW-1:0] dsave_q;
+  logic [Slots-1:0][2:0][1:0][GW-1:0] dsave_q;
 
   logic [SlotW-1:0] ptr_q;
   logic [SeqW-1:0] enter_seq_q;
@@ -520,8 +527,8 @@ module vol_chol_ring
           end
         end
       end
-      if (s8_tag_q.t < 2'd2 && s8_tag_q.row < 2'd2) begin
-        dsave_q[s8_tag_q.slot][s8_tag_q.t[0]][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
+      if (s8_tag_q.t < 2'd3 && s8_tag_q.row < 2'd2) begin
+        dsave_q[s8_tag_q.slot][s8_tag_q.t][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
       end
     end
   end
@@ -663,6 +670,64 @@ module vol_chol_ring
   end
 
   // ---------------------------------------------------------------------------
+  // Operands of the layer pivots at depth 2
+  // ---------------------------------------------------------------------------
+
+  // A layer that is never at depth 1 takes its pivot from depth 2 of one
+  // ordering. Its operands are sent as soon as the step that completes them
+  // writes its row, so that the pivot is ready before the estimate retires.
+  logic deep_fire;
+  logic deep_lane;
+  logic [2:0] s8_nt;
+  vol_mode_e s8_mode;
+  logic [LayerW-1:0] s8_t;
+
+  assign s8_nt = nt_q[s8_tag_q.slot];
+  assign s8_mode = mode_q[s8_tag_q.slot];
+  assign s8_t = s8_tag_q.t;
+
+  // Pick the step that closes each depth-2 pivot
+  always_comb begin
+    deep_fire = 1'b0;
+    deep_lane = 1'b0;
+    if (s8_valid_q && s8_mode != ModeLinear) begin
+      if (s8_nt == 3'd3 && s8_t == 2'd1 && s8_tag_q.row == 2'd1) begin
+        deep_fire = 1'b1;
+      end
+      if (s8_nt == 3'd4 && s8_tag_q.row == 2'd0 && (s8_t == 2'd0 || s8_t == 2'd2)) begin
+        deep_fire = 1'b1;
+        deep_lane = s8_t[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deep_valid_o <= 1'b0;
+    end else begin
+      deep_valid_o <= deep_fire;
+    end
+  end
+
+  // At NT 3 the step is depth 2 of ordering 1, and d_1 is the shared one of
+  // ordering 0. At NT 4 it is depth 1 of ordering 0 or 2.
+  always_ff @(posedge clk_i) begin
+    if (deep_fire) begin
+      deep_slot_o <= s8_tag_q.slot;
+      deep_lane_o <= deep_lane;
+      if (s8_tag_q.row == 2'd1) begin
+        deep_d1_o  <= dsave_q[s8_tag_q.slot][0][0];
+        deep_d2_o  <= GW'(s8_tag_q.d);
+        deep_l21_o <= {s8_l[2], s8_l[1]};
+      end else begin
+        deep_d1_o  <= GW'(s8_tag_q.d);
+        deep_d2_o  <= dsave_q[s8_tag_q.slot][s8_t][1];
+        deep_l21_o <= fac_q[s8_tag_q.slot][s8_t].l_off[0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
 
@@ -704,8 +769,13 @@ module vol_chol_ring
       ret_last_o <= last_q[ptr_q];
       ret_hs_o   <= hs_q[ptr_q];
       ret_fac_o  <= share_rows(fac_q[ptr_q], mode_q[ptr_q], nt_q[ptr_q]);
-      ret_d1_o   <= {dsave_q[ptr_q][1][0], dsave_q[ptr_q][0][0]};
-      ret_d2_o   <= {dsave_q[ptr_q][1][1], dsave_q[ptr_q][0][1]};
+      ret_slot_o <= ptr_q;
+      for (int t = 0; t < 3; t++) begin
+        ret_d1_o[t] <= dsave_q[ptr_q][t][0];
+      end
+      for (int t = 0; t < 2; t++) begin
+        ret_d2_o[t] <= dsave_q[ptr_q][t][1];
+      end
       ret_nt_o   <= nt_q[ptr_q];
       ret_mode_o <= mode_q[ptr_q];
       ret_meta_o <= meta_q[ptr_q];
@@ -728,6 +798,10 @@ module vol_chol_ring
   else $error("vol_chol_ring: write-back collides with issue");
   assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && load_new |-> s8_tag_q.slot != ptr_q)
   else $error("vol_chol_ring: row write collides with a new context");
+
+  // Depth-2 pivots exist only at three and four layers
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deep_fire |-> s8_nt > 3'd2)
+  else $error("vol_chol_ring: depth-2 pivot request at two layers or fewer");
 
   // Hold the input until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |=> in_valid_i)

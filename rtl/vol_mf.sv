@@ -23,7 +23,9 @@ module vol_mf
 
   // Sizes of the substitution pipeline
   localparam int unsigned Steps = 2 * MaxLayers;
-  localparam int unsigned Slots = 12;
+  // REs between acceptance and delivery. Twelve cover the pipeline at one RE
+  // per 4 cycles, and two more keep the rate through short output stalls.
+  localparam int unsigned Slots = 14;
   localparam int unsigned SlotW = $clog2(Slots + 1);
   localparam int unsigned OffW = 6;
   localparam int unsigned HalfW = 17;
@@ -37,6 +39,15 @@ module vol_mf
   localparam int unsigned ZHalfW = 13;
   localparam int unsigned ZPartW = ZHalfW + KappaW + 1;
   localparam int unsigned ZProdW = ZW + KappaW + 1;
+  localparam int unsigned AmpW = 5;
+  localparam int unsigned AmpProdW = LW + AmpW;
+  localparam int unsigned TermW = AmpProdW + 1;
+  localparam int unsigned PartSumW = TermW + 2;
+  localparam int unsigned RoundW = TermW + 2;
+  localparam int unsigned ResSumW = RoundW + 1;
+  localparam int unsigned SquareW = 2 * ResW;
+  localparam int unsigned QuadSumW = MetricW + 2;
+  localparam int unsigned QuadStages = 7;
 
   // Per-ordering working set, indexed by virtual depth (the last depth is always index 3)
   typedef struct packed {
@@ -47,6 +58,7 @@ module vol_mf
     logic dfe_en;
     logic [MaxLayers-1:0][1:0][BW-1:0] b;
     logic [OffW-1:0][1:0][LW-1:0] l;
+    logic [MaxLayers-1:0][LW-1:0] ld;
     logic [MaxLayers-1:0][IsqW-1:0] im;
     logic [MaxLayers-1:0][IsqExpW-1:0] ie;
     logic [KappaW-1:0] kappa;
@@ -63,7 +75,10 @@ module vol_mf
     logic [MaxLayers-1:0] erase;
   } side_t;
 
-  typedef vol_order_sol_t [MaxOrders-1:0] result_t;
+  typedef struct packed {
+    vol_order_sol_t [MaxOrders-1:0] sol;
+    logic [MaxOrders-1:0][MetricW-1:0] quad;
+  } result_t;
 
   // ---------------------------------------------------------------------------
   // Constant tables
@@ -189,6 +204,7 @@ module vol_mf
         issue_work.b[2'(d+shift)]  = re_i.b[Perm[2'(nt-1)][order_q][d]];
         issue_work.im[2'(d+shift)] = re_i.entry.fac[order_q].inv_m[d];
         issue_work.ie[2'(d+shift)] = re_i.entry.fac[order_q].inv_e[d];
+        issue_work.ld[2'(d+shift)] = re_i.entry.fac[order_q].l_diag[d];
         for (int unsigned k = 0; k < d; k++) begin
           issue_work.l[off_index(d+shift, k+shift)] =
               re_i.entry.fac[order_q].l_off[off_index(d, k)];
@@ -503,6 +519,191 @@ module vol_mf
   end
 
   // ---------------------------------------------------------------------------
+  // Quadratic part of the purge threshold, beside the label stage
+  // ---------------------------------------------------------------------------
+
+  logic [MaxLayers-1:0] near_used_q;
+  logic signed [MaxLayers-1:0][1:0][AmpW-1:0] near_amp_q;
+  logic [OffW-1:0][1:0][LW-1:0] near_l_q;
+  logic [MaxLayers-1:0][LW-1:0] near_ld_q;
+  logic [MaxLayers-1:0][1:0][CW-1:0] near_c_q;
+
+  // Take the nearest amplitude of every depth
+  always_ff @(posedge clk_i) begin
+    int unsigned shift;
+    int levels;
+    shift  = MaxLayers - int'(step_work[Steps].nt);
+    levels = int'(levels_per_axis(step_work[Steps].modulation));
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      near_used_q[d] <= (d >= shift);
+      for (int unsigned part = 0; part < 2; part++) begin
+        int level;
+        level = int'(nearest_level(step_work[Steps].sh[d][part], step_work[Steps].modulation));
+        near_amp_q[d][part] <= AmpW'(2 * level - (levels - 1));
+      end
+    end
+    near_l_q  <= step_work[Steps].l;
+    near_ld_q <= step_work[Steps].ld;
+    near_c_q  <= step_work[Steps].c;
+  end
+
+  // Multiply the rows by the amplitudes, [re/im][term] of each complex product
+  typedef logic signed [AmpProdW-1:0] amp_prod_t;
+
+  amp_prod_t prod_off_q[OffW][2][2];
+  logic signed [MaxLayers-1:0][1:0][AmpProdW-1:0] prod_diag_q;
+  logic [MaxLayers-1:0] prod_used_q;
+  logic [MaxLayers-1:0][1:0][CW-1:0] prod_c_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 1; d < MaxLayers; d++) begin
+      for (int unsigned j = 0; j < d; j++) begin
+        logic signed [  LW-1:0] l_re;
+        logic signed [  LW-1:0] l_im;
+        logic signed [AmpW-1:0] x_re;
+        logic signed [AmpW-1:0] x_im;
+        l_re = near_l_q[off_index(d, j)][0];
+        l_im = near_l_q[off_index(d, j)][1];
+        x_re = near_amp_q[j][0];
+        x_im = near_amp_q[j][1];
+        prod_off_q[off_index(d, j)][0][0] <= l_re * x_re;
+        prod_off_q[off_index(d, j)][0][1] <= l_im * x_im;
+        prod_off_q[off_index(d, j)][1][0] <= l_re * x_im;
+        prod_off_q[off_index(d, j)][1][1] <= l_im * x_re;
+      end
+    end
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        prod_diag_q[d][part] <= $signed(near_ld_q[d]) * $signed(near_amp_q[d][part]);
+      end
+    end
+    prod_used_q <= near_used_q;
+    prod_c_q <= near_c_q;
+  end
+
+  // Sum each complex product, and form l_dd x_d - c_d with the rounding half
+  logic signed [OffW-1:0][1:0][TermW-1:0] term_q;
+  logic signed [MaxLayers-1:0][1:0][RoundW-1:0] lead_q;
+  logic [MaxLayers-1:0] term_used_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < OffW; index++) begin
+      term_q[index][0] <= TermW'(prod_off_q[index][0][0]) - TermW'(prod_off_q[index][0][1]);
+      term_q[index][1] <= TermW'(prod_off_q[index][1][0]) + TermW'(prod_off_q[index][1][1]);
+    end
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        lead_q[d][part] <= RoundW'($signed(prod_diag_q[d][part])) -
+            RoundW'($signed(prod_c_q[d][part])) + RoundW'(8);
+      end
+    end
+    term_used_q <= prod_used_q;
+  end
+
+  // Add the earlier depths into part_d and saturate it to S19.10
+  logic signed [MaxLayers-1:0][1:0][ProdW-1:0] partial_q;
+  logic signed [MaxLayers-1:0][1:0][RoundW-1:0] partial_lead_q;
+  logic [MaxLayers-1:0] partial_used_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        logic signed [PartSumW-1:0] sum;
+        sum = '0;
+        for (int unsigned j = 0; j < d; j++) begin
+          sum = sum + PartSumW'($signed(term_q[off_index(d, j)][part]));
+        end
+        partial_q[d][part] <= ProdW'(sat_signed(ScaleW'(sum), ProdW));
+      end
+    end
+    partial_lead_q <= lead_q;
+    partial_used_q <= term_used_q;
+  end
+
+  // Round the residual to S9.6 and saturate it
+  logic signed [MaxLayers-1:0][1:0][ResW-1:0] residual_q;
+  logic [MaxLayers-1:0] residual_used_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        logic signed [ResSumW-1:0] sum;
+        sum = ResSumW'($signed(partial_lead_q[d][part])) + ResSumW'($signed(partial_q[d][part]));
+        residual_q[d][part] <= ResW'(sat_signed(ScaleW'(sum >>> 4), ResW));
+      end
+    end
+    residual_used_q <= partial_used_q;
+  end
+
+  // Square each part
+  logic [MaxLayers-1:0][1:0][SquareW-1:0] square_q;
+  logic [MaxLayers-1:0] square_used_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        square_q[d][part] <= SquareW'($signed(residual_q[d][part]) * $signed(residual_q[d][part]));
+      end
+    end
+    square_used_q <= residual_used_q;
+  end
+
+  // Round each depth to U16.4 and saturate it
+  logic [MaxLayers-1:0][MetricW-1:0] depth_quad_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      logic [SquareW:0] sum;
+      sum = ((SquareW + 1)'(square_q[d][0]) + (SquareW + 1)'(square_q[d][1]) +
+             (SquareW + 1)'(128)) >> 8;
+      if (!square_used_q[d]) begin
+        depth_quad_q[d] <= '0;
+      end else if (sum > (SquareW + 1)'(MetricMax)) begin
+        depth_quad_q[d] <= MetricMax;
+      end else begin
+        depth_quad_q[d] <= MetricW'(sum);
+      end
+    end
+  end
+
+  // Add the depths
+  logic [MetricW-1:0] quad_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [QuadSumW-1:0] sum;
+    sum = (QuadSumW'(depth_quad_q[0]) + QuadSumW'(depth_quad_q[1])) +
+        (QuadSumW'(depth_quad_q[2]) + QuadSumW'(depth_quad_q[3]));
+    quad_q <= (sum > QuadSumW'(MetricMax)) ? MetricMax : MetricW'(sum);
+  end
+
+  // Hold the labels until the threshold part is ready
+  typedef struct packed {
+    logic last;
+    logic [OrderW-1:0] order;
+    vol_order_sol_t sol;
+  } sol_item_t;
+
+  sol_item_t [QuadStages-1:0] sol_delay_q;
+  logic [QuadStages-1:0] sol_delay_valid_q;
+  sol_item_t sol_item;
+
+  assign sol_item.last  = sol_last_q;
+  assign sol_item.order = sol_order_q;
+  assign sol_item.sol   = sol_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sol_delay_valid_q <= '0;
+    end else begin
+      sol_delay_valid_q <= {sol_delay_valid_q[QuadStages-2:0], sol_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sol_delay_q <= {sol_delay_q[QuadStages-2:0], sol_item};
+  end
+
+  // ---------------------------------------------------------------------------
   // Collect the orderings of an RE and queue it
   // ---------------------------------------------------------------------------
 
@@ -517,15 +718,22 @@ module vol_mf
   logic result_full;
   logic side_full;
 
+  logic join_valid;
+  sol_item_t join_item;
+
+  assign join_valid = sol_delay_valid_q[QuadStages-1];
+  assign join_item  = sol_delay_q[QuadStages-1];
+
   always_comb begin
-    result_next = (sol_order_q == '0) ? '0 : result_q;
-    result_next[sol_order_q] = sol_q;
+    result_next = (join_item.order == '0) ? '0 : result_q;
+    result_next.sol[join_item.order] = join_item.sol;
+    result_next.quad[join_item.order] = quad_q;
   end
 
-  assign result_push = sol_valid_q && sol_last_q;
+  assign result_push = join_valid && join_item.last;
 
   always_ff @(posedge clk_i) begin
-    if (sol_valid_q) begin
+    if (join_valid) begin
       result_q <= result_next;
     end
   end
@@ -585,7 +793,8 @@ module vol_mf
     re_o.gconst = side_head.gconst;
     re_o.fac = side_head.fac;
     re_o.erase = side_head.erase;
-    re_o.sol = result_head;
+    re_o.sol = result_head.sol;
+    re_o.quad = result_head.quad;
   end
 
 `ifndef SYNTHESIS
@@ -614,6 +823,10 @@ module vol_mf
   // Both FIFOs deliver together
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid |-> side_valid)
   else $error("vol_mf: result without its side fields");
+
+  // The threshold part of an ordering meets its labels
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid[Steps] |-> ##(QuadStages + 1) join_valid)
+  else $error("vol_mf: threshold part out of step with its labels");
 
   // Supported layer counts
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -83,12 +83,12 @@ def factor_matrix(fac, nt):
 
 
 def isq_spec(mant):
-    table = [round(65536.0 * math.sqrt(32.0 / i)) for i in range(32, 129)]
-    i = mant >> 9
-    f = mant & 511
-    t0 = table[i - 32]
-    t1 = table[i - 31]
-    return t0 + (((t1 - t0) * f) >> 9)
+    table = [round(65536.0 * math.sqrt(128.0 / i)) for i in range(128, 513)]
+    i = mant >> 7
+    f = mant & 127
+    t0 = table[i - 128]
+    t1 = table[i - 127]
+    return t0 + (((t1 - t0) * f) >> 7)
 
 
 def sweep_isq():

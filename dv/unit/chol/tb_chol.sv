@@ -753,6 +753,7 @@ module tb_chol;
 
     // Sustained rate
     measure_rate(2, ModeExact, 4);
+    measure_rate(3, ModeTrellis, 12);
     measure_rate(4, ModeTrellis, 12);
 
     // Random groups with gaps and backpressure
