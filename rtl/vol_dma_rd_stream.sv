@@ -47,6 +47,7 @@ module vol_dma_rd_stream
   localparam int unsigned RecLenW = 6;
   localparam int unsigned EndPosW = BeatOffW + 2;
   localparam int unsigned HalfW = DataW / 2;
+  localparam int unsigned MinBurst = 4;
 
   // Check the bus width of the build
   if (Cfg.axi_data_w != DataW) begin : gen_width_check
@@ -75,6 +76,8 @@ module vol_dma_rd_stream
   logic [BurstW-1:0] len_next;
   logic [PageW:0] page_room;
   logic [CmdBeatW-1:0] cmd_beats;
+  logic [BurstW-1:0] len_floor;
+  logic len_room;
 
   logic [SlotW-1:0] alloc_slot_q;
   logic [CreditW-1:0] credit_q;
@@ -109,6 +112,12 @@ module vol_dma_rd_stream
       len_next = BurstW'(page_room);
     end
   end
+
+  // Cut a burst down to the free slots once at least four are free. Waiting for sixteen would
+  // leave only sixteen beats of lead, which a stream read at one beat per four cycles drains
+  // before a burst returns from a 100-cycle memory.
+  assign len_floor = (len_next < BurstW'(MinBurst)) ? len_next : BurstW'(MinBurst);
+  assign len_room = credit_q >= CreditW'(len_floor);
 
   // Skip the bus once the job is poisoned
   assign split_poisoned = poison_i[split_jseq_q];
@@ -147,8 +156,8 @@ module vol_dma_rd_stream
       split_addr_q  <= split_addr_q + 1'b1;
       split_left_q  <= split_left_q - 1'b1;
       len_valid_q   <= 1'b0;
-    end else if (split_valid_q && !len_valid_q) begin
-      len_q       <= len_next;
+    end else if (split_valid_q && !len_valid_q && len_room) begin
+      len_q       <= (credit_q < CreditW'(len_next)) ? BurstW'(credit_q) : len_next;
       len_valid_q <= 1'b1;
     end
   end

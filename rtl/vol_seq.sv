@@ -107,13 +107,28 @@ module vol_seq
     endcase
   endfunction
 
-  // Size the RE slot. A trellis depth step of each distinct prefix takes ceil(paths / lanes)
-  // passes, with min(u*p, M^(i-1)) survivors extended by M at depth i, and the slot is never
-  // shorter than four cycles.
+  // Round up to a power of two
+  function automatic logic [PathW-1:0] pow2_ceil(logic [PathW-1:0] value);
+    logic [PathW-1:0] below;
+    logic [PathW-1:0] result;
+    below  = value - 1'b1;
+    result = PathW'(1);
+    for (int unsigned bit_index = 0; bit_index < PathW; bit_index++) begin
+      if (below[bit_index]) begin
+        result = PathW'(1) << (bit_index + 1);
+      end
+    end
+    return result;
+  endfunction
+
+  // Size the RE slot. Each distinct prefix of depth i takes ceil(pow2(S) * M / lanes) passes,
+  // where S = min(u*p, M^(i-1)) survivors padded to a power of two so that the paths of a state
+  // fill an aligned block of lanes, and the slot is never shorter than four cycles.
   function automatic logic [SlotW-1:0] slot_cycles(vol_mode_e mode, logic [2:0] nt,
                                                    vol_mod_e modulation, logic [UpW-1:0] up);
     logic [PathW-1:0] survivors;
     logic [PathW-1:0] paths;
+    logic [PathW-1:0] padded;
     logic [SlotW-1:0] passes;
     logic [SlotW-1:0] depth_passes;
     survivors = PathW'(1);
@@ -121,7 +136,8 @@ module vol_seq
     for (int unsigned depth = 1; depth <= MaxLayers; depth++) begin
       if (depth <= 32'(nt)) begin
         paths = survivors << (2 * (32'(modulation) + 1));
-        depth_passes = SlotW'((paths + PathW'(Cfg.lanes - 1)) >> LanesLog2);
+        padded = pow2_ceil(survivors) << (2 * (32'(modulation) + 1));
+        depth_passes = SlotW'((padded + PathW'(Cfg.lanes - 1)) >> LanesLog2);
         passes = passes + SlotW'(depth_passes * prefixes(nt, depth));
         survivors = (paths < PathW'(up)) ? paths : PathW'(up);
       end
