@@ -764,7 +764,7 @@ taken at depth 2 of an ordering, where
 ``l_21`` of that ordering (the shared ``d_1`` comes from the first ordering
 of the pair)::
 
-    s     = d_1 + rnd(|l_21|^2, 10)
+    s     = min(d_1 + rnd(|l_21|^2, 10), 2^34 - 1)
     (yf, kf) = isq(s, 10),  rf = rnd(yf * yf, 16)
     f     = min(rnd(d_1 * rf, 10 + 2 kf), 65536)    (U1.16)
     d_eff = rnd(d_2 * f, 16)
