@@ -45,9 +45,9 @@ t-$(1)-verilator: $$(LOGS)/expected.txt
 		&& $$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2 $(6))
 endef
 
-MODEL_DPI_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_model_dpi.c
-CHOL_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_memory.c dv/model/vol_model.c \
-	dv/unit/chol/tb_chol_dpi.c
+MODEL_DPI_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_trellis.c dv/model/vol_model_dpi.c
+CHOL_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_trellis.c dv/model/vol_linear.c \
+	dv/model/vol_memory.c dv/model/vol_model.c dv/unit/chol/tb_chol_dpi.c
 CHOL_DUMP := $(abspath $(BUILD))/chol_factors.txt
 
 $(eval $(call bench,tb_dma,dv/unit/dma/tb_dma.f,tb_dma,,))

@@ -3,7 +3,7 @@
 BUILD ?= ../../build/model
 CFLAGS ?= -std=c99 -O2 -Wall -Wextra -fPIC
 
-SOURCES := vol_fixed.c vol_stages.c vol_memory.c vol_model.c vol_float.c vol_model_dpi.c
+SOURCES := vol_fixed.c vol_stages.c vol_trellis.c vol_linear.c vol_memory.c vol_model.c vol_float.c vol_model_dpi.c
 HEADERS := vol_model.h vol_model_dpi.h vol_memory.h
 OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
 

@@ -128,10 +128,11 @@ static void test_isq(void)
   int i;
 
   printf("isq table and interpolation\n");
-  check(vol_isq_table(32) == 65536, "T[32] = 65536");
-  check(vol_isq_table(128) == 32768, "T[128] = 32768");
-  check(vol_isq_table(64) == 46341, "T[64] = round(2^16 / sqrt(2))");
-  for (i = 32; i < 128; i++) {
+  check(vol_isq_table(128) == 65536, "T[128] = 65536");
+  check(vol_isq_table(512) == 32768, "T[512] = 32768");
+  check(vol_isq_table(256) == 46341, "T[256] = round(2^16 / sqrt(2))");
+  check(vol_isq_table(127) == 0 && vol_isq_table(513) == 0, "T is 0 outside 128 .. 512");
+  for (i = 128; i < 512; i++) {
     if (vol_isq_table(i + 1) >= vol_isq_table(i)) {
       monotone = 0;
     }
@@ -145,13 +146,13 @@ static void test_isq(void)
     if (k != 0 || y > prev) {
       monotone = 0;
     }
-    if (fabs(y - exact) > exact * 1.2e-4 + 1.0) {
+    if (fabs(y - exact) > exact * 6e-6 + 1.5) {
       accurate = 0;
     }
     prev = y;
   }
   check(monotone, "isq non-increasing over every mantissa");
-  check(accurate, "isq within 1.2e-4 of 1/sqrt");
+  check(accurate, "isq within 6e-6 of 1/sqrt plus 1.5 LSB of table and interpolation rounding");
 
   printf("tofloat\n");
   vol_tofloat(1, 8, &mant, &k);
@@ -292,6 +293,82 @@ static int outer_point_case(int mod, int nt, double snr, int llr_scale, int corn
   return ok;
 }
 
+/* Outer points of 256-QAM at 0.7 times the SNR where the loading bias moves them inward, random phases on
+   orthogonal columns and N0 = 4^6 exactly, so the metric step is the coarsest, returns the least LLR on the
+   sent sign */
+static int outer_edge_case(int nt, unsigned seed, long *bits, long *wrong)
+{
+  job_args_t a;
+  const double rho = 9.8;
+  const double n0 = 4096.0;
+  const int q = 8;
+  double cq = 1.0 / sqrt(170.0);
+  double rms;
+  int labels[480][2];
+  int least = 127;
+  int sc;
+  int r;
+  int l;
+
+  default_args(&a);
+  a.mod = 3;
+  a.nt = nt;
+  a.nr = 2 * nt;
+  a.nsc = 480;
+  a.llr_scale = 0xF0;
+  a.n0_floor = (uint32_t)(n0 * 256.0);
+  rms = sqrt(rho * n0 / a.nr);
+  srand(seed);
+  vol_mem_clear();
+  vol_exp_clear();
+  for (sc = 0; sc < a.nsc; sc += 48) {
+    put_group(sc / 48, 0, 0, 0);
+  }
+
+  for (sc = 0; sc < a.nsc; sc++) {
+    int h[4][2];
+    for (l = 0; l < nt; l++) {
+      int c = rand() & 3;
+      labels[sc][l] = 0xFF & ~((c & 1) << 7) & ~(((c >> 1) & 1) << 6);
+    }
+    for (r = 0; r < a.nr; r++) {
+      double phase = 2.0 * 3.14159265358979 * rand() / (RAND_MAX + 1.0);
+      double y_re = 0.0;
+      double y_im = 0.0;
+      h[r][0] = (int)floor(rms * cos(phase) + 0.5);
+      h[r][1] = (int)floor(rms * sin(phase) + 0.5);
+      for (l = 0; l < nt; l++) {
+        int sign = (l == 0 || r % 2 == l % 2) ? 1 : -1;
+        int a_i;
+        int a_q;
+        vol_map(3, (unsigned)labels[sc][l], &a_i, &a_q);
+        wr_cplx(CH_BASE + (uint64_t)sc * 32 + (uint64_t)(l * a.nr + r) * 4, sign * h[r][0], sign * h[r][1]);
+        y_re += sign * cq * (h[r][0] * a_i - h[r][1] * a_q);
+        y_im += sign * cq * (h[r][0] * a_q + h[r][1] * a_i);
+      }
+      wr_cplx(Y_BASE + ((uint64_t)sc * a.nr + r) * 4, (int)floor(y_re + 0.5), (int)floor(y_im + 0.5));
+    }
+  }
+
+  if (run_job(&a) != VOL_STATUS_OK) {
+    *wrong += 1;
+    return -128;
+  }
+  for (sc = 0; sc < a.nsc; sc++) {
+    for (l = 0; l < nt; l++) {
+      int b;
+      for (b = 0; b < q; b++) {
+        int x = exp_llr(&a, 0, sc, l, b);
+        int sent = (labels[sc][l] >> (q - 1 - b)) & 1 ? -x : x;
+        *bits += 1;
+        *wrong += sent <= 0;
+        least = sent < least ? sent : least;
+      }
+    }
+  }
+  return least;
+}
+
 static void test_outer_points(void)
 {
   static const char *names[4] = {"QPSK", "16-QAM", "64-QAM", "256-QAM"};
@@ -308,6 +385,23 @@ static void test_outer_points(void)
       check(outer_point_case(mod, 1, 1e4, 16, corner), what);
       snprintf(what, sizeof(what), "%s NT=2 corner %d, SNR 30 dB", names[mod], corner);
       check(outer_point_case(mod, 2, 1e3, 16, corner), what);
+    }
+  }
+
+  printf("noise-free 256-QAM outer points at |h|^2/N0 = 9.8, LLR_SCALE 15\n");
+  {
+    int nt;
+    unsigned seed;
+    for (nt = 1; nt <= 2; nt++) {
+      for (seed = 1; seed <= 3; seed++) {
+        long bits = 0;
+        long wrong = 0;
+        int least = outer_edge_case(nt, seed, &bits, &wrong);
+        snprintf(what, sizeof(what), "NT=%d seed %u: %ld of %ld LLR signs differ from the bits sent, least %d", nt,
+                 seed, wrong, bits, least);
+        check(wrong == 0, what);
+        printf("  %s\n", what);
+      }
     }
   }
 }
@@ -423,7 +517,7 @@ static void test_descriptor(void)
     a.status_addr = STATUS_BASE;
     a.nt = 2;
     a.mode = VOL_MODE_LINEAR;
-    check(run_job(&a) == VOL_MODEL_UNSUPPORTED, "linear mode is reported as not supported");
+    check(run_job(&a) == VOL_STATUS_OK, "linear mode at NT=2 runs");
   }
 }
 
@@ -478,6 +572,40 @@ static void test_events(void)
   }
   check(zero_ok, "erased layer LLRs are zero");
   check(live_ok, "other layer keeps its LLRs");
+
+  /* Floor a zero column at every layer position of three and four layers */
+  {
+    vol_grp_const_t gc;
+    int nt;
+    vol_grp_const(16384, 8, 0, 1, 16, &gc);
+    for (nt = 3; nt <= 4; nt++) {
+      int zero;
+      for (zero = 0; zero < nt; zero++) {
+        vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS];
+        vol_gram_t gram;
+        vol_factor_t f;
+        char what[96];
+        int ok = 1;
+        int k;
+        memset(h, 0, sizeof(h));
+        for (r = 0; r < 4; r++) {
+          for (k = 0; k < nt; k++) {
+            h[r][k].re = k == zero ? 0 : ((r * 7 + k * 3) % 5 - 2) * 3000 + 500;
+            h[r][k].im = k == zero ? 0 : ((r * 5 + k * 11) % 7 - 3) * 2000 - 300;
+          }
+        }
+        vol_gram(h, 4, nt, 1, &gc, &gram);
+        vol_chol(gram.g, VOL_MODE_TRELLIS, nt, 1, &gc, 2 * 256, &f);
+        for (k = 0; k < nt; k++) {
+          ok = ok && f.erased[k] == (k == zero) && (k == zero ? f.pivot[k] >= 240 && f.pivot[k] <= 264 : 1);
+        }
+        ok = ok && f.nerased == 1 && f.least_pivot == f.pivot[zero];
+        snprintf(what, sizeof(what), "NT=%d zero layer %d: only that layer floored, pivot %lld", nt, zero,
+                 (long long)f.pivot[zero]);
+        check(ok, what);
+      }
+    }
+  }
 }
 
 /* Slice thresholds */
@@ -576,6 +704,7 @@ static void test_float_agreement(void)
       double n0 = amp * amp * 0.02;
       long total = 0;
       long far = 0;
+      double worst = 0.0;
       int sc;
       int sym;
       int r;
@@ -641,16 +770,1013 @@ static void test_float_agreement(void)
         if (fabs(fixed - ref) > 2.0) {
           far++;
         }
+        worst = fabs(fixed - ref) > worst ? fabs(fixed - ref) : worst;
       }
       snprintf(what, sizeof(what), "mod %d NT=%d a priori %d: %ld of %ld LLRs off by more than 2", mod & 3, nt,
                prior, far, total);
-      /* Allow 4% with a priori input at NT = 2, because a prior can pull the best path of a bit far from y,
-         where the rounding of the scaled channel (S11.7) moves the metric by more than an LLR unit */
-      check(far * (prior && nt == 2 ? 25 : 100) <= total, what);
-      printf("  mod %d NT=%d a priori %d: %ld of %ld LLRs off the double path by more than 2\n", mod & 3, nt, prior,
-             far, total);
+      /* Allow 1 in 400, because no LLR of 20 seeds was off by more than 1.7 */
+      check(far * 400 <= total, what);
+      printf("  mod %d NT=%d a priori %d: %ld of %ld LLRs off the double path by more than 2, worst %.2f\n", mod & 3,
+             nt, prior, far, total, worst);
     }
   }
+}
+
+/* Trellis search */
+
+#include "vol_model_dpi.h"
+
+#define TRELLIS_AMP 2048.0
+
+/* One RE through the stages, from a random channel at the given SNR, into the trellis inputs */
+static void trellis_random_re(int nt, int nr, int mod, int u, int p, int purge_en, double snr_db, int apriori,
+                              vol_trellis_re_in_t *in)
+{
+  int levels = vol_levels(mod);
+  int q = vol_bits(mod);
+  double cq = 1.0 / sqrt(2.0 * (levels * levels - 1) / 3.0);
+  double n0 = TRELLIS_AMP * TRELLIS_AMP * pow(10.0, -snr_db / 10.0);
+  vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS];
+  vol_cplx_t y[VOL_MAX_ANT];
+  vol_cplx_t b[VOL_MAX_LAYERS];
+  vol_target_t tgt[VOL_MAX_ORDERS];
+  vol_grp_const_t gc;
+  vol_gram_t gram;
+  vol_factor_t f;
+  vol_costs_t costs;
+  uint16_t diag[VOL_MAX_ANT];
+  int8_t la[32];
+  int a_i[VOL_MAX_LAYERS];
+  int a_q[VOL_MAX_LAYERS];
+  int64_t mant;
+  int exp;
+  int clamped;
+  int r;
+  int l;
+  int t;
+
+  /* Set the noise level from a flat covariance */
+  for (r = 0; r < VOL_MAX_ANT; r++) {
+    diag[r] = (uint16_t)(n0 / 256.0 + 0.5);
+  }
+  clamped = vol_n0(diag, nr, 0, 8, 1024, &mant, &exp);
+  vol_grp_const(mant, exp, clamped, mod, 32, &gc);
+
+  /* Draw the channel, the symbols and the samples */
+  memset(h, 0, sizeof(h));
+  memset(y, 0, sizeof(y));
+  for (r = 0; r < nr; r++) {
+    for (l = 0; l < nt; l++) {
+      h[r][l].re = (int64_t)floor(gauss() * TRELLIS_AMP / sqrt(2.0) + 0.5);
+      h[r][l].im = (int64_t)floor(gauss() * TRELLIS_AMP / sqrt(2.0) + 0.5);
+    }
+  }
+  for (l = 0; l < nt; l++) {
+    vol_map(mod, (unsigned)(rand() % (1 << q)), &a_i[l], &a_q[l]);
+  }
+  for (r = 0; r < nr; r++) {
+    double y_re = gauss() * sqrt(n0 / 2.0);
+    double y_im = gauss() * sqrt(n0 / 2.0);
+    for (l = 0; l < nt; l++) {
+      y_re += cq * ((double)h[r][l].re * a_i[l] - (double)h[r][l].im * a_q[l]);
+      y_im += cq * ((double)h[r][l].re * a_q[l] + (double)h[r][l].im * a_i[l]);
+    }
+    y[r].re = vol_sat((int64_t)floor(y_re + 0.5), 16);
+    y[r].im = vol_sat((int64_t)floor(y_im + 0.5), 16);
+  }
+  for (l = 0; l < 32; l++) {
+    la[l] = (int8_t)(rand() % 121 - 60);
+  }
+
+  /* Run the stages that feed the search */
+  vol_gram(h, nr, nt, mod, &gc, &gram);
+  vol_chol(gram.g, VOL_MODE_TRELLIS, nt, mod, &gc, 0, &f);
+  vol_mf_b(&gram, y, nr, nt, gc.n0_exp, b);
+  vol_costs(nt, mod, &gc, apriori, la, &costs);
+  memset(tgt, 0, sizeof(tgt));
+  for (t = 0; t < f.norders; t++) {
+    vol_mf_solve(&f.ord[t], VOL_MODE_TRELLIS, nt, mod, b, &tgt[t]);
+  }
+  vol_trellis_prepare(nt, mod, u, p, purge_en, &f, tgt, &costs, in);
+}
+
+/* DR-4: purge off and U*P >= M^(NT-1) give the exhaustive reference's metrics */
+static void test_trellis_exhaustive(void)
+{
+  static const int cases[][4] = {
+      /* mod, NT, U, P */
+      {0, 2, 1, 4},  {0, 2, 2, 2}, {0, 2, 4, 1}, {0, 2, 4, 4}, {0, 3, 4, 4},
+      {0, 3, 2, 8},  {0, 3, 1, 16}, {1, 2, 4, 4}, {1, 2, 2, 8}, {1, 2, 1, 16},
+      {1, 2, 16, 1},
+  };
+  static vol_trellis_re_in_t in;
+  static vol_trellis_re_out_t search;
+  static vol_trellis_re_out_t every;
+  long differ = 0;
+  int n;
+  int re;
+  char what[160];
+
+  printf("trellis search against the exhaustive reference (purge off, U*P >= M^(NT-1))\n");
+  srand(11);
+  for (n = 0; n < (int)(sizeof(cases) / sizeof(cases[0])); n++) {
+    int mod = cases[n][0];
+    int nt = cases[n][1];
+    long metrics = 0;
+    long llrs = 0;
+    long llr_differ = 0;
+
+    differ = 0;
+    for (re = 0; re < 60; re++) {
+      int t;
+      trellis_random_re(nt, 4, mod, cases[n][2], cases[n][3], 0, (re % 5) * 5.0, re & 1, &in);
+      vol_trellis_re(&in, &search);
+      vol_trellis_re_exhaustive(&in, &every);
+      for (t = 0; t < nt; t++) {
+        int8_t llr_search[8];
+        int8_t llr_every[8];
+        int g;
+        int bit;
+        for (g = 0; g < VOL_GRID; g++) {
+          metrics++;
+          differ += search.metric[t][g] != every.metric[t][g];
+        }
+        vol_llr_layer(mod, search.metric[t], 1 << 14, 0, 0, 0, 0, 0, llr_search);
+        vol_llr_layer(mod, every.metric[t], 1 << 14, 0, 0, 0, 0, 0, llr_every);
+        for (bit = 0; bit < vol_bits(mod); bit++) {
+          llrs++;
+          llr_differ += llr_search[bit] != llr_every[bit];
+        }
+      }
+      differ += search.recoveries != 0;
+    }
+    snprintf(what, sizeof(what), "mod %d NT=%d U=%d P=%d: %ld of %ld metrics and %ld of %ld LLRs differ", mod, nt,
+             cases[n][2], cases[n][3], differ, metrics, llr_differ, llrs);
+    check(differ == 0 && llr_differ == 0, what);
+    printf("  %s\n", what);
+  }
+
+  /* Show that the comparison can fail: one survivor per state must lose paths at NT = 3 */
+  differ = 0;
+  for (re = 0; re < 60; re++) {
+    int t;
+    int g;
+    trellis_random_re(3, 4, 0, 1, 1, 0, 0.0, 0, &in);
+    vol_trellis_re(&in, &search);
+    vol_trellis_re_exhaustive(&in, &every);
+    for (t = 0; t < 3; t++) {
+      for (g = 0; g < VOL_GRID; g++) {
+        differ += search.metric[t][g] != every.metric[t][g];
+      }
+    }
+  }
+  snprintf(what, sizeof(what), "mod 0 NT=3 U=1 P=1 at 0 dB: %ld metrics differ from the exhaustive reference", differ);
+  check(differ > 0, what);
+  printf("  %s\n", what);
+}
+
+/* Every symbol of every ordering keeps a present path, so no final metric saturates on normal inputs */
+static void test_trellis_hypotheses(void)
+{
+  static const int shapes[][2] = {{1, 1}, {2, 2}, {4, 4}, {1, 16}, {16, 1}, {4, 2}};
+  static vol_trellis_re_in_t in;
+  static vol_trellis_re_out_t search;
+  static vol_trellis_re_out_t every;
+  int mod;
+  char what[160];
+
+  printf("trellis final metrics below saturation at 10 dB, purge on and off\n");
+  srand(12);
+  for (mod = 0; mod < 4; mod++) {
+    int nt;
+    for (nt = 1; nt <= 4; nt++) {
+      long saturated = 0;
+      long below = 0;
+      long metrics = 0;
+      long recoveries = 0;
+      int points = 1 << vol_bits(mod);
+      int exhaustive = pow((double)points, nt) <= 4096.0;
+      int n;
+
+      for (n = 0; n < (int)(sizeof(shapes) / sizeof(shapes[0])); n++) {
+        int u = shapes[n][0];
+        int p = shapes[n][1];
+        int re;
+        if (u > points) {
+          continue;
+        }
+        for (re = 0; re < (mod == 3 && nt == 4 ? 2 : 6); re++) {
+          int purge_en = re & 1;
+          int t;
+          trellis_random_re(nt, 4, mod, u, p, purge_en, 10.0, re & 2, &in);
+          vol_trellis_re(&in, &search);
+          if (exhaustive) {
+            vol_trellis_re_exhaustive(&in, &every);
+          }
+          recoveries += search.recoveries;
+          for (t = 0; t < nt; t++) {
+            int x;
+            for (x = 0; x < points; x++) {
+              int a_i;
+              int a_q;
+              int g;
+              vol_map(mod, (unsigned)x, &a_i, &a_q);
+              g = 16 * ((a_i + vol_levels(mod) - 1) / 2) + (a_q + vol_levels(mod) - 1) / 2;
+              metrics++;
+              saturated += search.metric[t][g] >= VOL_METRIC_MAX;
+              below += exhaustive && search.metric[t][g] < every.metric[t][g];
+            }
+          }
+        }
+      }
+      snprintf(what, sizeof(what), "mod %d NT=%d: %ld of %ld final metrics saturated, %ld below the exhaustive minimum",
+               mod, nt, saturated, metrics, below);
+      check(saturated == 0 && below == 0, what);
+      printf("  %s, %ld recoveries\n", what, recoveries);
+    }
+  }
+}
+
+/* The nearest vector's metric is the threshold, so no final metric of an ordering without shared rows exceeds it */
+static void test_trellis_threshold(void)
+{
+  static vol_trellis_re_in_t in;
+  static vol_trellis_re_out_t search;
+  static vol_trellis_re_out_t every;
+  int mod;
+  char what[160];
+
+  printf("trellis thresholds against the metric of the nearest vector\n");
+  srand(16);
+  for (mod = 0; mod < 4; mod++) {
+    int nt;
+    for (nt = 1; nt <= 4; nt++) {
+      int points = 1 << vol_bits(mod);
+      long compared = 0;
+      long above = 0;
+      int re;
+
+      if (pow((double)points, nt) > 4096.0) {
+        continue;
+      }
+      for (re = 0; re < 20; re++) {
+        int t;
+        trellis_random_re(nt, 4, mod, 1, 1, 1, 5.0 + re, re & 1, &in);
+        vol_trellis_re(&in, &search);
+        vol_trellis_re_exhaustive(&in, &every);
+
+        /* Take the orderings whose rows and targets are their own at every depth */
+        for (t = 0; t < nt; t++) {
+          int64_t threshold = in.quad[t];
+          int a_i;
+          int a_q;
+          int g = 0;
+          int d;
+          if (nt >= 3 && (t & 1)) {
+            continue;
+          }
+          for (d = 0; d < nt; d++) {
+            int levels = vol_levels(mod);
+            int layer = nt == 3 ? (t == 0 ? d : (d + 1) % 3) : (nt == 4 ? (d + t) % 4 : (d + t) % nt);
+            vol_map(mod, (unsigned)in.nearest[t][d], &a_i, &a_q);
+            g = 16 * ((a_i + levels - 1) / 2) + (a_q + levels - 1) / 2;
+            threshold += in.cost[layer][0][g >> 4] + in.cost[layer][1][g & 15];
+          }
+          threshold = vol_usat(threshold, 20);
+          compared++;
+          above += every.metric[t][g] > threshold || (nt == 1 && search.metric[t][g] != threshold);
+        }
+      }
+      snprintf(what, sizeof(what), "mod %d NT=%d: %ld of %ld nearest-symbol metrics above the threshold", mod, nt,
+               above, compared);
+      check(above == 0 && compared > 0, what);
+      printf("  %s\n", what);
+    }
+  }
+}
+
+/* DPI words against the struct call */
+static void test_trellis_dpi(void)
+{
+  static vol_trellis_re_in_t in;
+  static vol_trellis_re_out_t out;
+  static long long words[249];
+  static long long result[1025];
+  int exhaustive;
+  int differ = 0;
+  int t;
+  int i;
+  int j;
+  int n = 0;
+
+  printf("trellis DPI words\n");
+  srand(13);
+  trellis_random_re(3, 4, 1, 4, 2, 1, 5.0, 1, &in);
+  words[n++] = in.nt;
+  words[n++] = in.mod;
+  words[n++] = in.u;
+  words[n++] = in.p;
+  words[n++] = in.purge_en;
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 4; i++) {
+      words[n++] = in.l_diag[t][i];
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 12; i++) {
+      words[n++] = in.l_off[t][i / 2][i % 2];
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 8; i++) {
+      words[n++] = in.c[t][i / 2][i % 2];
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 4; i++) {
+      words[n++] = in.nearest[t][i];
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    words[n++] = in.quad[t];
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 32; i++) {
+      words[n++] = in.cost[t][i / 16][i % 16];
+    }
+  }
+  check(n == 249, "249 input words");
+
+  for (exhaustive = 0; exhaustive < 2; exhaustive++) {
+    if (exhaustive) {
+      vol_trellis_re_exhaustive(&in, &out);
+    } else {
+      vol_trellis_re(&in, &out);
+    }
+    vol_dpi_trellis_re(exhaustive, words, result);
+    for (t = 0; t < 4; t++) {
+      for (j = 0; j < VOL_GRID; j++) {
+        differ += result[t * VOL_GRID + j] != out.metric[t][j];
+      }
+    }
+    differ += result[1024] != out.recoveries;
+  }
+  check(differ == 0, "vol_dpi_trellis_re equals vol_trellis_re and the exhaustive reference");
+  printf("  %d of 2050 output words differ\n", differ);
+}
+
+/* Trellis job with random channels, returns the status code; h and y keep what was written */
+static int trellis_job(const job_args_t *a, int u, int p, int purge_en, double snr_db, double h[48][4][4][2],
+                       double y[2][48][4][2])
+{
+  int levels = vol_levels(a->mod);
+  int q = vol_bits(a->mod);
+  double cq = 1.0 / sqrt(2.0 * (levels * levels - 1) / 3.0);
+  double n0 = TRELLIS_AMP * TRELLIS_AMP * pow(10.0, -snr_db / 10.0);
+  int sc;
+  int sym;
+  int r;
+  int l;
+
+  vol_mem_clear();
+  vol_exp_clear();
+  put_group(0, (int)(n0 / 256.0 + 0.5), 0, 8);
+  vol_mem_wr(GRP_BASE + 33, 0);
+  for (sc = 0; sc < a->nsc; sc++) {
+    for (r = 0; r < a->nr; r++) {
+      for (l = 0; l < a->nt; l++) {
+        h[sc][r][l][0] = floor(gauss() * TRELLIS_AMP / sqrt(2.0) + 0.5);
+        h[sc][r][l][1] = floor(gauss() * TRELLIS_AMP / sqrt(2.0) + 0.5);
+        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[sc][r][l][0],
+                (int)h[sc][r][l][1]);
+      }
+    }
+    for (sym = 0; sym < a->nsym; sym++) {
+      int a_i[4];
+      int a_q[4];
+      for (l = 0; l < a->nt; l++) {
+        vol_map(a->mod, (unsigned)(rand() % (1 << q)), &a_i[l], &a_q[l]);
+      }
+      for (r = 0; r < a->nr; r++) {
+        double y_re = gauss() * sqrt(n0 / 2.0);
+        double y_im = gauss() * sqrt(n0 / 2.0);
+        for (l = 0; l < a->nt; l++) {
+          y_re += cq * (h[sc][r][l][0] * a_i[l] - h[sc][r][l][1] * a_q[l]);
+          y_im += cq * (h[sc][r][l][0] * a_q[l] + h[sc][r][l][1] * a_i[l]);
+        }
+        y[sym][sc][r][0] = (double)vol_sat((int64_t)floor(y_re + 0.5), 16);
+        y[sym][sc][r][1] = (double)vol_sat((int64_t)floor(y_im + 0.5), 16);
+        wr_cplx(Y_BASE + (((uint64_t)sym * a->nsc + sc) * a->nr + r) * 4, (int)y[sym][sc][r][0],
+                (int)y[sym][sc][r][1]);
+      }
+    }
+  }
+  return vol_model_job(a->tag, shape_word(a) | ((uint32_t)purge_en << 21), (uint32_t)u | ((uint32_t)p << 8),
+                       size_word(a), (uint32_t)a->llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
+                       a->status_addr, a->pivot_floor, a->n0_floor, 0x400, a->clip_level, a->clip_shift, 0);
+}
+
+/* Max-log LLRs of one RE in double precision over every vector, llr[NT*q] */
+static void trellis_maxlog(const job_args_t *a, double n0, double h[4][4][2], double y[4][2], double *llr)
+{
+  int levels = vol_levels(a->mod);
+  int q = vol_bits(a->mod);
+  int points = 1 << q;
+  double cq = 1.0 / sqrt(2.0 * (levels * levels - 1) / 3.0);
+  double least[32][2];
+  long vectors = 1;
+  long v;
+  int i;
+
+  for (i = 0; i < a->nt; i++) {
+    vectors *= points;
+  }
+  for (i = 0; i < a->nt * q; i++) {
+    least[i][0] = HUGE_VAL;
+    least[i][1] = HUGE_VAL;
+  }
+  for (v = 0; v < vectors; v++) {
+    int label[4];
+    int a_i[4];
+    int a_q[4];
+    double d = 0.0;
+    int r;
+    int l;
+    int b;
+
+    for (l = 0; l < a->nt; l++) {
+      label[l] = (int)((v >> (q * l)) & (points - 1));
+      vol_map(a->mod, (unsigned)label[l], &a_i[l], &a_q[l]);
+    }
+    for (r = 0; r < a->nr; r++) {
+      double e_re = y[r][0];
+      double e_im = y[r][1];
+      for (l = 0; l < a->nt; l++) {
+        e_re -= cq * (h[r][l][0] * a_i[l] - h[r][l][1] * a_q[l]);
+        e_im -= cq * (h[r][l][0] * a_q[l] + h[r][l][1] * a_i[l]);
+      }
+      d += e_re * e_re + e_im * e_im;
+    }
+    for (l = 0; l < a->nt; l++) {
+      for (b = 0; b < q; b++) {
+        int bit = (label[l] >> (q - 1 - b)) & 1;
+        if (d < least[l * q + b][bit]) {
+          least[l * q + b][bit] = d;
+        }
+      }
+    }
+  }
+
+  for (i = 0; i < a->nt * q; i++) {
+    llr[i] = (least[i][1] - least[i][0]) / n0 * a->llr_scale / 16.0;
+  }
+}
+
+/* LLR signs of trellis jobs at high SNR against double-precision exhaustive max-log */
+static void test_trellis_signs(void)
+{
+  static const int cases[][5] = {
+      /* mod, NT, U, P, purge */
+      {1, 1, 4, 1, 1}, {0, 4, 2, 2, 1}, {1, 4, 4, 4, 1}, {1, 4, 4, 4, 0}, {1, 3, 4, 2, 1},
+      {2, 2, 4, 4, 1}, {3, 2, 16, 1, 1}, {2, 3, 4, 4, 1},
+  };
+  static double h[48][4][4][2];
+  static double y[2][48][4][2];
+  job_args_t a;
+  int n;
+  char what[160];
+
+  printf("trellis LLR signs at 20 to 35 dB (QPSK to 256-QAM) against double-precision exhaustive max-log where it\n"
+         "exceeds 1\n");
+  srand(14);
+  for (n = 0; n < (int)(sizeof(cases) / sizeof(cases[0])); n++) {
+    long compared = 0;
+    long differ = 0;
+    double snr_db;
+    double n0;
+    int code;
+    int q;
+    int sc;
+    int sym;
+    int i;
+
+    default_args(&a);
+    a.mod = cases[n][0];
+    a.nt = cases[n][1];
+    a.nr = 4;
+    a.mode = VOL_MODE_TRELLIS;
+    a.nsc = 12;
+    a.nsym = 2;
+    q = vol_bits(a.mod);
+    snr_db = 20.0 + 5.0 * a.mod;
+    code = trellis_job(&a, cases[n][2], cases[n][3], cases[n][4], snr_db, h, y);
+
+    /* Take the noise level that the job's covariance gives */
+    n0 = floor(TRELLIS_AMP * TRELLIS_AMP * pow(10.0, -snr_db / 10.0) / 256.0 + 0.5) * 256.0;
+    for (sym = 0; sym < a.nsym; sym++) {
+      for (sc = 0; sc < a.nsc; sc++) {
+        double ref[32];
+        trellis_maxlog(&a, n0, h[sc], y[sym][sc], ref);
+        for (i = 0; i < a.nt * q; i++) {
+          int fixed = exp_llr(&a, sym, sc, i / q, i % q);
+          if (fabs(ref[i]) > 1.0) {
+            compared++;
+            differ += (fixed > 0) != (ref[i] > 0);
+          }
+        }
+      }
+    }
+    snprintf(what, sizeof(what), "mod %d NT=%d U=%d P=%d purge %d at %.0f dB: code %d, %ld of %ld signs differ", a.mod,
+             a.nt, cases[n][2], cases[n][3], cases[n][4], snr_db, code, differ, compared);
+    check(code == VOL_STATUS_OK && differ == 0 && compared > 0, what);
+    printf("  %s\n", what);
+  }
+}
+
+/* Job-level search against the exhaustive reference, and the recovery count in the status record */
+static void test_trellis_job(void)
+{
+  static const int cases[][4] = {
+      /* mod, NT, U, P */
+      {0, 3, 4, 4},
+      {1, 2, 2, 8},
+  };
+  static double h[48][4][4][2];
+  static double y[2][48][4][2];
+  static int16_t search[48 * 2 * 32];
+  job_args_t a;
+  int n;
+  char what[160];
+
+  printf("trellis jobs against the exhaustive reference and the status record\n");
+  srand(15);
+  for (n = 0; n < (int)(sizeof(cases) / sizeof(cases[0])); n++) {
+    long differ = 0;
+    long total;
+    int code;
+    int code_every;
+    long i;
+
+    default_args(&a);
+    a.mod = cases[n][0];
+    a.nt = cases[n][1];
+    a.nr = 4;
+    a.mode = VOL_MODE_TRELLIS;
+    a.nsc = 48;
+    a.nsym = 2;
+    total = (long)a.nsc * a.nsym * a.nt * vol_bits(a.mod);
+    code = trellis_job(&a, cases[n][2], cases[n][3], 0, 8.0, h, y);
+    vol_exp_rd_block(LLR_BASE, search, (uint64_t)total);
+    vol_exp_clear();
+    vol_model_set_exhaustive(1);
+    code_every = vol_model_job(a.tag, shape_word(&a), (uint32_t)cases[n][2] | ((uint32_t)cases[n][3] << 8),
+                               size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
+                               a.status_addr, a.pivot_floor, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    vol_model_set_exhaustive(0);
+    for (i = 0; i < total; i++) {
+      differ += vol_exp_rd(LLR_BASE + (uint64_t)i) != search[i];
+    }
+    snprintf(what, sizeof(what), "mod %d NT=%d U=%d P=%d purge 0: %ld of %ld LLR bytes differ", a.mod, a.nt,
+             cases[n][2], cases[n][3], differ, total);
+    check(code == VOL_STATUS_OK && code_every == VOL_STATUS_OK && differ == 0, what);
+    printf("  %s\n", what);
+  }
+
+  /* Read the recoveries back from the status record */
+  default_args(&a);
+  a.mod = 1;
+  a.nt = 4;
+  a.nr = 4;
+  a.mode = VOL_MODE_TRELLIS;
+  a.nsc = 12;
+  a.nsym = 1;
+  {
+    int code = trellis_job(&a, 4, 1, 1, 8.0, h, y);
+    int recoveries = vol_exp_rd(STATUS_BASE + 14) | (vol_exp_rd(STATUS_BASE + 15) << 8);
+    int events = vol_exp_rd(STATUS_BASE + 4);
+    snprintf(what, sizeof(what), "4x4 16-QAM U=4 P=1 purge 1: code %d, RECOVERIES %d, events 0x%02x", code,
+             recoveries, events);
+    check(code == VOL_STATUS_OK && recoveries > 0 && recoveries == vol_model_last_count(VOL_COUNT_RECOVERIES) &&
+              (events & 0x10) != 0,
+          what);
+    printf("  %s\n", what);
+  }
+}
+
+static void test_trellis(void)
+{
+  test_trellis_exhaustive();
+  test_trellis_hypotheses();
+  test_trellis_threshold();
+  test_trellis_dpi();
+  test_trellis_signs();
+  test_trellis_job();
+}
+
+/* Linear mode */
+
+#define LINEAR_SC 48
+
+/* Memory image of a one-group linear or exact job, keeping the channel and samples as written */
+typedef struct {
+  double n0;                          /* noise level as the covariance gives it, squared channel LSBs */
+  double h[LINEAR_SC][4][4][2];       /* [estimate][r][l][I,Q] */
+  double y[2][LINEAR_SC][4][2];       /* [sym][sc][r][I,Q] */
+  int8_t la[2][LINEAR_SC][32];
+} linear_job_t;
+
+/* Write a job at noise level n0 with channel entries of RMS amp per part. Orthogonal columns come in pairs
+   (h0, h1) = ((u, v), (-conj(v), conj(u))) per antenna pair, so that H^H H is diagonal in integers. */
+static void linear_fill(const job_args_t *a, double n0, double amp, int orthogonal, linear_job_t *job)
+{
+  int levels = vol_levels(a->mod);
+  int q = vol_bits(a->mod);
+  double cq = 1.0 / sqrt(2.0 * (levels * levels - 1) / 3.0);
+  int ests = a->nsc >> a->density;
+  int e_r = 0;
+  int cov;
+  int est;
+  int sc;
+  int sym;
+  int r;
+  int l;
+  int i;
+
+  vol_mem_clear();
+  vol_exp_clear();
+  memset(job, 0, sizeof(*job));
+
+  /* Set the covariance to the nearest value of the noise level */
+  while (n0 / (double)(1 << e_r) > 65535.0) {
+    e_r++;
+  }
+  cov = (int)floor(n0 / (double)(1 << e_r) + 0.5);
+  job->n0 = (double)cov * (double)(1 << e_r);
+  put_group(0, cov, 0, e_r);
+
+  for (est = 0; est < ests; est++) {
+    for (r = 0; r < a->nr; r++) {
+      for (l = 0; l < a->nt; l++) {
+        job->h[est][r][l][0] = floor(gauss() * amp + 0.5);
+        job->h[est][r][l][1] = floor(gauss() * amp + 0.5);
+      }
+    }
+    for (r = 0; orthogonal && r < a->nr; r++) {
+      for (l = 1; l < a->nt; l += 2) {
+        double sign = (r & 1) ? 1.0 : -1.0;
+        job->h[est][r][l][0] = sign * job->h[est][r ^ 1][l - 1][0];
+        job->h[est][r][l][1] = -sign * job->h[est][r ^ 1][l - 1][1];
+      }
+    }
+    for (r = 0; r < a->nr; r++) {
+      for (l = 0; l < a->nt; l++) {
+        wr_cplx(CH_BASE + (uint64_t)est * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)job->h[est][r][l][0],
+                (int)job->h[est][r][l][1]);
+      }
+    }
+  }
+
+  for (sym = 0; sym < a->nsym; sym++) {
+    for (sc = 0; sc < a->nsc; sc++) {
+      int a_i[4];
+      int a_q[4];
+      est = sc >> a->density;
+      for (l = 0; l < a->nt; l++) {
+        vol_map(a->mod, (unsigned)(rand() % (1 << q)), &a_i[l], &a_q[l]);
+      }
+      for (r = 0; r < a->nr; r++) {
+        double y_re = gauss() * sqrt(n0 / 2.0);
+        double y_im = gauss() * sqrt(n0 / 2.0);
+        for (l = 0; l < a->nt; l++) {
+          y_re += cq * (job->h[est][r][l][0] * a_i[l] - job->h[est][r][l][1] * a_q[l]);
+          y_im += cq * (job->h[est][r][l][0] * a_q[l] + job->h[est][r][l][1] * a_i[l]);
+        }
+        job->y[sym][sc][r][0] = (double)vol_sat((int64_t)floor(y_re + 0.5), 16);
+        job->y[sym][sc][r][1] = (double)vol_sat((int64_t)floor(y_im + 0.5), 16);
+        wr_cplx(Y_BASE + (((uint64_t)sym * a->nsc + sc) * a->nr + r) * 4, (int)job->y[sym][sc][r][0],
+                (int)job->y[sym][sc][r][1]);
+      }
+      for (i = 0; a->apriori && i < a->nt * q; i++) {
+        job->la[sym][sc][i] = (int8_t)(rand() % 121 - 60);
+        vol_mem_wr(LA_BASE + ((uint64_t)sym * a->nsc + sc) * a->nt * q + i, (uint8_t)job->la[sym][sc][i]);
+      }
+    }
+  }
+}
+
+/* Read the expected LLRs of a job, n = NSYM * NSC * NT * q */
+static void linear_read(const job_args_t *a, int8_t *llr)
+{
+  int n = a->nsym * a->nsc * a->nt * vol_bits(a->mod);
+  int i;
+  for (i = 0; i < n; i++) {
+    llr[i] = (int8_t)vol_exp_rd(LLR_BASE + i);
+  }
+}
+
+/* Double-precision linear MMSE LLRs of every RE of a job, saturated to the output range */
+static void linear_reference(const job_args_t *a, const linear_job_t *job, double *ref)
+{
+  int q = vol_bits(a->mod);
+  int sym;
+  int sc;
+  int r;
+  int l;
+
+  for (sym = 0; sym < a->nsym; sym++) {
+    for (sc = 0; sc < a->nsc; sc++) {
+      double h_re[16];
+      double h_im[16];
+      double y_re[4];
+      double y_im[4];
+      double llr[32];
+      double *out = ref + ((size_t)sym * a->nsc + sc) * a->nt * q;
+      int est = sc >> a->density;
+      int i;
+
+      memset(h_re, 0, sizeof(h_re));
+      memset(h_im, 0, sizeof(h_im));
+      for (r = 0; r < a->nr; r++) {
+        for (l = 0; l < a->nt; l++) {
+          h_re[r * 4 + l] = job->h[est][r][l][0];
+          h_im[r * 4 + l] = job->h[est][r][l][1];
+        }
+        y_re[r] = job->y[sym][sc][r][0];
+        y_im[r] = job->y[sym][sc][r][1];
+      }
+      vol_linear_float_re(a->nt, a->nr, a->mod, h_re, h_im, y_re, y_im, job->n0, a->apriori, job->la[sym][sc],
+                          a->llr_scale, llr, 0);
+      for (i = 0; i < a->nt * q; i++) {
+        out[i] = llr[i] > 127.0 ? 127.0 : (llr[i] < -127.0 ? -127.0 : llr[i]);
+      }
+    }
+  }
+}
+
+/* DR-3: linear and exact mode agree on orthogonal channels, and the LLRs hold still as N0 crosses powers of four.
+   The channel grows with the square root of N0, so every point has the same SNR and the same drawn symbols. */
+#define DR3_TOL 2
+#define DR3_DRIFT 3
+
+static void test_linear_dr3(void)
+{
+  static const double mant[3] = {1.02, 2.0, 3.95};
+  static linear_job_t job;
+  static int8_t first[2 * LINEAR_SC * 32];
+  static int8_t exact[2 * LINEAR_SC * 32];
+  static int8_t linear[2 * LINEAR_SC * 32];
+  job_args_t a;
+  int nt;
+  int mod;
+  int prior;
+  char what[160];
+
+  printf("DR-3: linear against exact mode, orthogonal channels, N0 from 4^5 to 4^12\n");
+  for (nt = 1; nt <= 2; nt++) {
+    for (mod = 0; mod < 4; mod++) {
+      for (prior = 0; prior < 2; prior++) {
+        long total = 0;
+        long off = 0;
+        long drift = 0;
+        int worst = 0;
+        int worst_drift = 0;
+        int points = 0;
+        int e;
+        int k;
+
+        default_args(&a);
+        a.nt = nt;
+        a.nr = nt == 1 ? 2 : 4;
+        a.mod = mod;
+        a.apriori = prior;
+        a.nsc = LINEAR_SC;
+        a.llr_scale = 16 << mod;
+
+        for (e = 5; e <= 12; e++) {
+          for (k = 0; k < 3 && !(e == 12 && k > 0); k++) {
+            double n0 = mant[k] * pow(4.0, e);
+            double snr = nt == 1 ? 2.0 : 1.0;
+            int n = a.nsc * nt * vol_bits(mod);
+            int i;
+
+            srand(300 + 10 * nt + 2 * mod + prior);
+            linear_fill(&a, n0, sqrt(n0 * snr / 2.0), nt == 2, &job);
+            a.mode = VOL_MODE_EXACT;
+            run_job(&a);
+            linear_read(&a, exact);
+            a.mode = VOL_MODE_LINEAR;
+            run_job(&a);
+            linear_read(&a, linear);
+            if (points == 0) {
+              memcpy(first, linear, (size_t)n);
+            }
+            for (i = 0; i < n; i++) {
+              int d = abs(linear[i] - exact[i]);
+              int g = abs(linear[i] - first[i]);
+              total++;
+              off += d > DR3_TOL;
+              drift += g > DR3_DRIFT;
+              worst = d > worst ? d : worst;
+              worst_drift = g > worst_drift ? g : worst_drift;
+            }
+            points++;
+          }
+        }
+        snprintf(what, sizeof(what),
+                 "NT=%d mod %d a priori %d: %d N0 points, %ld of %ld LLRs off exact mode by more than %d (largest %d)",
+                 nt, mod, prior, points, off, total, DR3_TOL, worst);
+        printf("  %s\n", what);
+        check(off * 100 <= total, what);
+        snprintf(what, sizeof(what), "NT=%d mod %d a priori %d: %ld LLRs move more than %d across N0 (largest %d)", nt,
+                 mod, prior, drift, DR3_DRIFT, worst_drift);
+        printf("  %s\n", what);
+        check(drift * 100 <= total, what);
+      }
+    }
+  }
+}
+
+/* Fixed-point linear LLRs against the double-precision linear MMSE detector on random channels */
+#define LINEAR_FLOAT_TOL 2.0
+
+static void test_linear_float(void)
+{
+  static linear_job_t job;
+  static int8_t fixed[2 * LINEAR_SC * 32];
+  static double ref[2 * LINEAR_SC * 32];
+  job_args_t a;
+  int nt;
+  int mod;
+  int prior;
+  char what[160];
+
+  printf("linear mode against double-precision linear MMSE\n");
+  srand(11);
+  for (nt = 1; nt <= 4; nt++) {
+    for (mod = 0; mod < 4; mod++) {
+      for (prior = 0; prior < 2; prior++) {
+        const double amp = 2048.0;
+        int n;
+        long far = 0;
+        double worst = 0.0;
+        int i;
+
+        default_args(&a);
+        a.nt = nt;
+        a.nr = 4;
+        a.mod = mod;
+        a.apriori = prior;
+        a.nsc = LINEAR_SC;
+        a.nsym = 2;
+        a.llr_scale = 32;
+        a.mode = VOL_MODE_LINEAR;
+        n = a.nsym * a.nsc * nt * vol_bits(mod);
+        linear_fill(&a, amp * amp * 2.0 * pow(10.0, -(6.0 + 6.0 * mod) / 10.0), amp / sqrt(2.0), 0, &job);
+        check(run_job(&a) == VOL_STATUS_OK, "linear job ends OK");
+        linear_read(&a, fixed);
+        linear_reference(&a, &job, ref);
+        for (i = 0; i < n; i++) {
+          double d = fabs(fixed[i] - ref[i]);
+          far += d > LINEAR_FLOAT_TOL;
+          worst = d > worst ? d : worst;
+        }
+        snprintf(what, sizeof(what), "NT=%d mod %d a priori %d: %ld of %d LLRs off by more than %.0f (largest %.1f)",
+                 nt, mod, prior, far, n, LINEAR_FLOAT_TOL, worst);
+        printf("  %s\n", what);
+        check(far * 100 <= n, what);
+      }
+    }
+  }
+}
+
+/* Single-layer signs of linear mode equal those of exact mode wherever exact mode is firm */
+#define LINEAR_FIRM 4
+
+static void test_linear_signs(void)
+{
+  static linear_job_t job;
+  static int8_t exact[2 * LINEAR_SC * 32];
+  static int8_t linear[2 * LINEAR_SC * 32];
+  job_args_t a;
+  int nr;
+  int mod;
+  int prior;
+  char what[160];
+
+  printf("single-layer signs, linear against exact mode\n");
+  srand(23);
+  for (nr = 2; nr <= 4; nr += 2) {
+    for (mod = 0; mod < 4; mod++) {
+      for (prior = 0; prior < 2; prior++) {
+        const double amp = 2048.0;
+        long firm = 0;
+        long wrong = 0;
+        int n;
+        int i;
+
+        default_args(&a);
+        a.nt = 1;
+        a.nr = nr;
+        a.mod = mod;
+        a.apriori = prior;
+        a.nsc = LINEAR_SC;
+        a.nsym = 2;
+        a.density = 1;
+        a.llr_scale = 32;
+        n = a.nsym * a.nsc * vol_bits(mod);
+        linear_fill(&a, amp * amp * pow(10.0, -(3.0 + 6.0 * mod) / 10.0), amp / sqrt(2.0), 0, &job);
+        a.mode = VOL_MODE_EXACT;
+        run_job(&a);
+        linear_read(&a, exact);
+        a.mode = VOL_MODE_LINEAR;
+        run_job(&a);
+        linear_read(&a, linear);
+        for (i = 0; i < n; i++) {
+          if (abs(exact[i]) >= LINEAR_FIRM) {
+            firm++;
+            wrong += (exact[i] > 0) != (linear[i] > 0);
+          }
+        }
+        snprintf(what, sizeof(what), "NR=%d mod %d a priori %d: %ld of %ld firm signs differ", nr, mod, prior, wrong,
+                 firm);
+        printf("  %s\n", what);
+        check(wrong == 0 && firm > n / 4, what);
+      }
+    }
+  }
+}
+
+/* Erasure, counters and worst pivot of linear jobs, including layers whose pivot comes from depth 2 */
+static void test_linear_events(void)
+{
+  static linear_job_t job;
+  job_args_t a;
+  int nt;
+  char what[160];
+
+  printf("linear mode erasure and counters\n");
+  srand(31);
+  for (nt = 1; nt <= 4; nt++) {
+    int zero = nt - 1;
+    int zero_ok = 1;
+    int live = 0;
+    int sc;
+    int r;
+    int l;
+    int b;
+    int q;
+
+    default_args(&a);
+    a.nt = nt;
+    a.nr = 4;
+    a.mod = 1;
+    a.mode = VOL_MODE_LINEAR;
+    a.nsc = 24;
+    a.nsym = 2;
+    a.pivot_floor = 2 * 256;
+    q = vol_bits(a.mod);
+
+    /* Zero the last layer's column, so its pivot is about 1.0 */
+    linear_fill(&a, 2048.0 * 2048.0 * 0.05, 2048.0 / sqrt(2.0), 0, &job);
+    for (sc = 0; sc < a.nsc; sc++) {
+      for (r = 0; r < a.nr; r++) {
+        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(&a) + (uint64_t)(zero * a.nr + r) * 4, 0, 0);
+      }
+    }
+    check(run_job(&a) == VOL_STATUS_OK, "linear job ends OK");
+    snprintf(what, sizeof(what), "NT=%d: FLOORS %d, ERASURES %d, WORST_PIVOT %d", nt,
+             vol_model_last_count(VOL_COUNT_FLOORS), vol_model_last_count(VOL_COUNT_ERASURES),
+             vol_model_last_count(VOL_COUNT_WORST_PIVOT));
+    printf("  %s\n", what);
+    check(vol_model_last_count(VOL_COUNT_FLOORS) == a.nsc && vol_model_last_count(VOL_COUNT_ERASURES) == 2 * a.nsc &&
+              vol_model_last_count(VOL_COUNT_WORST_PIVOT) >= 240 &&
+              vol_model_last_count(VOL_COUNT_WORST_PIVOT) <= 260 && vol_model_last_count(VOL_COUNT_RECOVERIES) == 0 &&
+              vol_exp_rd(STATUS_BASE + 4) == 0x0C,
+          what);
+    for (sc = 0; sc < a.nsc; sc++) {
+      for (l = 0; l < nt; l++) {
+        for (b = 0; b < q; b++) {
+          int8_t x = exp_llr(&a, 1, sc, l, b);
+          if (l == zero && x != 0) {
+            zero_ok = 0;
+          }
+          live += l != zero && x != 0;
+        }
+      }
+    }
+    snprintf(what, sizeof(what), "NT=%d: the erased layer's LLRs are zero, %d of %d others are not", nt, live,
+             a.nsc * (nt - 1) * q);
+    printf("  %s\n", what);
+    check(zero_ok && 2 * live >= a.nsc * (nt - 1) * q, what);
+  }
+}
+
+static void test_linear(void)
+{
+  test_linear_dr3();
+  test_linear_float();
+  test_linear_signs();
+  test_linear_events();
 }
 
 int main(void)
@@ -662,6 +1788,8 @@ int main(void)
   test_events();
   test_slice();
   test_float_agreement();
+  test_trellis();
+  test_linear();
   printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -56,18 +56,18 @@ static int floor_div2(int x)
 
 int64_t vol_isq_table(int i)
 {
-  static int64_t table[129];
+  static int64_t table[513];
   static int ready = 0;
 
-  if (i < 32 || i > 128) {
+  if (i < 128 || i > 512) {
     return 0;
   }
   if (!ready) {
     int k;
-    for (k = 32; k <= 128; k++) {
-      /* Take n = round(sqrt(2^37 / k)) exactly: (2n-1)^2 k <= 2^39 < (2n+1)^2 k */
-      const uint64_t target = (uint64_t)1 << 39;
-      uint64_t n = (uint64_t)sqrt((double)((uint64_t)1 << 37) / k);
+    for (k = 128; k <= 512; k++) {
+      /* Take n = round(sqrt(2^39 / k)) exactly: (2n-1)^2 k <= 2^41 < (2n+1)^2 k */
+      const uint64_t target = (uint64_t)1 << 41;
+      uint64_t n = (uint64_t)sqrt((double)((uint64_t)1 << 39) / k);
       while ((2 * n + 1) * (2 * n + 1) * (uint64_t)k <= target) {
         n++;
       }
@@ -110,11 +110,11 @@ void vol_isq(uint64_t x, int f, int64_t *y, int *k)
     *y = 0;
     return;
   }
-  i = mant >> 9;
-  frac = mant & 511;
+  i = mant >> 7;
+  frac = mant & 127;
   t0 = vol_isq_table((int)i);
   t1 = vol_isq_table((int)i + 1);
-  *y = t0 + vol_asr((t1 - t0) * frac, 9);
+  *y = t0 + vol_asr((t1 - t0) * frac, 7);
 }
 
 /* Constellation */

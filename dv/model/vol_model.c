@@ -207,6 +207,33 @@ static void reset_counts(void)
   last_field = 0;
 }
 
+/* Trellis RE, returns the recoveries */
+static int trellis_re(const vol_job_t *job, const vol_factor_t *f, const vol_cplx_t b[VOL_MAX_LAYERS],
+                      const vol_costs_t *costs, int64_t metric[VOL_MAX_LAYERS][VOL_GRID])
+{
+  vol_target_t tgt[VOL_MAX_ORDERS];
+  vol_trellis_re_in_t in;
+  vol_trellis_re_out_t out;
+  int t;
+
+  memset(tgt, 0, sizeof(tgt));
+  for (t = 0; t < f->norders; t++) {
+    vol_mf_solve(&f->ord[t], job->mode, job->nt, job->mod, b, &tgt[t]);
+  }
+  vol_trellis_prepare(job->nt, job->mod, job->u, job->p, job->purge_en, f, tgt, costs, &in);
+  if (vol_model_exhaustive()) {
+    vol_trellis_re_exhaustive(&in, &out);
+  } else {
+    vol_trellis_re(&in, &out);
+  }
+
+  /* File each ordering's metrics under its reference layer, the one at its last depth */
+  for (t = 0; t < f->norders; t++) {
+    memcpy(metric[f->ord[t].layer[job->nt - 1]], out.metric[t], sizeof(out.metric[t]));
+  }
+  return out.recoveries;
+}
+
 /* Per-job entry point */
 
 int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, uint32_t job_size, uint32_t job_scale,
@@ -234,10 +261,6 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
     write_status(&job, VOL_STATUS_MALFORMED, field);
     return VOL_STATUS_MALFORMED;
   }
-  if (job.mode != VOL_MODE_EXACT) {
-    return VOL_MODEL_UNSUPPORTED;
-  }
-
   vol_job_shape(&job, &shape);
   clip_shift &= 7;
   for (group = 0; group < shape.groups; group++) {
@@ -280,7 +303,9 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
         }
       }
       vol_gram(h, job.nr, job.nt, job.mod, &gc, &gram[est]);
-      vol_chol(gram[est].g, job.mode, job.nt, job.mod, &gc, pivot_floor, &factor[est]);
+      /* Linear mode takes its layer pivots from the factors of every trellis ordering */
+      vol_chol(gram[est].g, job.mode == VOL_MODE_LINEAR ? VOL_MODE_TRELLIS : job.mode, job.nt, job.mod, &gc,
+               pivot_floor, &factor[est]);
       count(VOL_COUNT_FLOORS, factor[est].nerased);
       if (factor[est].least_pivot < last_count[VOL_COUNT_WORST_PIVOT]) {
         last_count[VOL_COUNT_WORST_PIVOT] = factor[est].least_pivot;
@@ -321,7 +346,10 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
 
         vol_mf_b(&gram[est_local], y, job.nr, job.nt, gc.n0_exp, b);
         vol_costs(job.nt, job.mod, &gc, job.apriori_en, la, &costs);
-        for (t = 0; t < f->norders; t++) {
+        if (job.mode == VOL_MODE_TRELLIS) {
+          count(VOL_COUNT_RECOVERIES, trellis_re(&job, f, b, &costs, metric));
+        }
+        for (t = 0; t < f->norders && job.mode == VOL_MODE_EXACT; t++) {
           vol_target_t tgt;
           vol_slice_t slice;
           memset(&slice, 0, sizeof(slice));
@@ -331,8 +359,12 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
           vol_mf_solve(&f->ord[t], job.mode, job.nt, job.mod, b, &tgt);
           vol_sweep_metrics(job.nt, job.mod, &f->ord[t], &tgt, &costs, &slice, metric[f->ord[t].layer[0]]);
         }
-        vol_llr_re(job.nt, job.mod, (const int64_t(*)[VOL_GRID])metric, &gc, job.apriori_en, la, clipped,
-                   (int)clip_shift, f->erased, out);
+        if (job.mode == VOL_MODE_LINEAR) {
+          vol_linear_re(job.nt, job.mod, f, b, &gc, &costs, job.apriori_en, la, clipped, (int)clip_shift, out);
+        } else {
+          vol_llr_re(job.nt, job.mod, (const int64_t(*)[VOL_GRID])metric, &gc, job.apriori_en, la, clipped,
+                     (int)clip_shift, f->erased, out);
+        }
         count(VOL_COUNT_ERASURES, f->nerased);
 
         for (i = 0; i < n; i++) {

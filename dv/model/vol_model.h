@@ -83,7 +83,7 @@ typedef struct {
 
 /* Scaled channel and loaded Gram matrix of one estimate */
 typedef struct {
-  vol_cplx_t hs[VOL_MAX_ANT][VOL_MAX_LAYERS]; /* [r][l], S11.7 */
+  vol_cplx_t hs[VOL_MAX_ANT][VOL_MAX_LAYERS]; /* [r][l], S11.10 */
   vol_cplx_t g[VOL_MAX_LAYERS][VOL_MAX_LAYERS]; /* [k][l], S24.10, lower half holds conjugates */
 } vol_gram_t;
 
@@ -104,7 +104,7 @@ typedef struct {
 typedef struct {
   int norders;
   vol_order_t ord[VOL_MAX_ORDERS];
-  int pivots_valid;                /* pivots are specified for NT <= 2 only */
+  int pivots_valid;                /* pivots are not formed for the single linear-mode factor at NT >= 2 */
   int64_t pivot[VOL_MAX_LAYERS];   /* U16.8 */
   int erased[VOL_MAX_LAYERS];
   int nerased;
@@ -180,7 +180,7 @@ int64_t vol_rnd(int64_t x, int k);                       /* round half up by 2^k
 int64_t vol_sat(int64_t x, int w);                       /* clamp to signed w bits */
 int64_t vol_usat(int64_t x, int w);                      /* clamp to unsigned w bits */
 int64_t vol_asr(int64_t x, int k);                       /* arithmetic (floor) shift right */
-int64_t vol_isq_table(int i);                            /* T[i], i = 32..128 */
+int64_t vol_isq_table(int i);                            /* T[i], i = 128..512 */
 void vol_tofloat(uint64_t x, int f, int64_t *mant, int *k); /* x 2^-f ~ mant 2^-14 4^k */
 void vol_isq(uint64_t x, int f, int64_t *y, int *k);     /* 1/sqrt(x 2^-f) ~ y 2^(-16-k) */
 int vol_levels(int mod);                                 /* PAM levels per axis L */
@@ -244,6 +244,64 @@ void vol_llr_re(int nt, int mod, const int64_t metric[VOL_MAX_LAYERS][VOL_GRID],
 /* Exact-mode LLRs of one RE in double precision, h[r*4+l] and y[r] in channel units, llr[NT*q] unsaturated */
 int vol_float_re(int nt, int nr, int mod, const double *h_re, const double *h_im, const double *y_re,
                  const double *y_im, double n0, int apriori_en, const int8_t *la, int llr_scale, double *llr);
+
+/* ---------------------------------------------------------------- */
+/* Trellis search                                                     */
+/* ---------------------------------------------------------------- */
+
+/* Inputs of one trellis RE, the layer of each depth from the ordering table of trellis mode */
+typedef struct {
+  int nt, mod, u, p, purge_en;            /* mod 0..3 = QPSK..256-QAM */
+  int64_t l_diag[4][4];                   /* [ordering][depth] l_dd, S14.10 */
+  int64_t l_off[4][6][2];                 /* [ordering][l21 l31 l32 l41 l42 l43][I,Q] */
+  int64_t c[4][4][2];                     /* [ordering][depth][I,Q], S18.10 */
+  int nearest[4][4];                      /* [ordering][depth] label of the nearest symbol */
+  int64_t quad[4];                        /* [ordering] quadratic part of the threshold */
+  int64_t cost[4][2][16];                 /* [layer][axis][level] */
+} vol_trellis_re_in_t;
+
+/* Final metrics and recoveries of one trellis RE */
+typedef struct {
+  int64_t metric[4][256];                 /* [ordering][16*jI+jQ], unused VOL_METRIC_MAX */
+  int recoveries;
+} vol_trellis_re_out_t;
+
+/* Trellis search of one RE */
+void vol_trellis_re(const vol_trellis_re_in_t *in, vol_trellis_re_out_t *out);
+/* Least metric per reference symbol over every vector of each ordering, recoveries 0 */
+void vol_trellis_re_exhaustive(const vol_trellis_re_in_t *in, vol_trellis_re_out_t *out);
+/* Quadratic part of the purge threshold of ordering t from its own rows, targets and nearest labels */
+int64_t vol_trellis_quad(const vol_trellis_re_in_t *in, int t);
+/* Label of the level pair with amplitudes (a_i, a_q) */
+int vol_trellis_label(int mod, int a_i, int a_q);
+/* Trellis inputs of one RE from the factors, the targets of every ordering and the cost tables, quad included */
+void vol_trellis_prepare(int nt, int mod, int u, int p, int purge_en, const vol_factor_t *factor,
+                         const vol_target_t target[VOL_MAX_ORDERS], const vol_costs_t *costs,
+                         vol_trellis_re_in_t *in);
+/* While on, trellis jobs take their final metrics from the exhaustive reference and count no recovery */
+void vol_model_set_exhaustive(int on);
+int vol_model_exhaustive(void);                          /* the setting of vol_model_set_exhaustive */
+
+/* ---------------------------------------------------------------- */
+/* Linear mode                                                        */
+/* ---------------------------------------------------------------- */
+
+/* Unbiased estimate xt (S6.10) and weight w (U16.4) of one layer from its pivot (U16.8) and sh */
+void vol_linear_estimate(int64_t pivot, vol_cplx_t sh, int64_t mcq2, vol_cplx_t *xt, int64_t *w);
+/* Per-PAM minima [axis][level] of one layer from xt, w and the a priori part of its cost table, unused levels saturated */
+void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2][VOL_MAX_LEVELS],
+                       int64_t min[2][VOL_MAX_LEVELS]);
+/* LLR bytes of one layer from its per-PAM minima, by the rule of vol_llr_layer */
+void vol_llr_minima(int mod, const int64_t min[2][VOL_MAX_LEVELS], int64_t kout, int apriori_en,
+                    const int8_t *la_layer, int clipped, int clip_shift, int erased, int8_t *out);
+/* Linear-mode LLR bytes of one RE from the factors of every trellis ordering and the matched filter */
+void vol_linear_re(int nt, int mod, const vol_factor_t *f, const vol_cplx_t b[VOL_MAX_LAYERS],
+                   const vol_grp_const_t *gc, const vol_costs_t *costs, int apriori_en, const int8_t *la,
+                   int clipped, int clip_shift, int8_t *out);
+/* Unbiased linear MMSE LLRs of one RE in double precision, inputs as vol_float_re, pivot[NT] = 1 + SINR or NULL */
+int vol_linear_float_re(int nt, int nr, int mod, const double *h_re, const double *h_im, const double *y_re,
+                        const double *y_im, double n0, int apriori_en, const int8_t *la, int llr_scale,
+                        double *llr, double *pivot);
 
 #ifdef __cplusplus
 }

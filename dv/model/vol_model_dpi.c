@@ -350,3 +350,71 @@ void vol_dpi_llr_layer(int mod, const long long *metric, long long kout, int apr
     llr[i] = i < vol_bits(mod) ? out[i] : 0;
   }
 }
+
+void vol_dpi_trellis_re(int exhaustive, const long long *in_words, long long *out_words)
+{
+  vol_trellis_re_in_t in;
+  vol_trellis_re_out_t out;
+  const long long *w = in_words;
+  int t;
+  int i;
+  int j;
+
+  /* Unpack in field order, last index fastest */
+  in.nt = (int)*w++;
+  in.mod = (int)*w++;
+  in.u = (int)*w++;
+  in.p = (int)*w++;
+  in.purge_en = (int)*w++;
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 4; i++) {
+      in.l_diag[t][i] = *w++;
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 6; i++) {
+      for (j = 0; j < 2; j++) {
+        in.l_off[t][i][j] = *w++;
+      }
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 4; i++) {
+      for (j = 0; j < 2; j++) {
+        in.c[t][i][j] = *w++;
+      }
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 4; i++) {
+      in.nearest[t][i] = (int)*w++;
+    }
+  }
+  for (t = 0; t < 4; t++) {
+    in.quad[t] = *w++;
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < 2; i++) {
+      for (j = 0; j < 16; j++) {
+        in.cost[t][i][j] = *w++;
+      }
+    }
+  }
+
+  if (exhaustive) {
+    vol_trellis_re_exhaustive(&in, &out);
+  } else {
+    vol_trellis_re(&in, &out);
+  }
+  for (t = 0; t < 4; t++) {
+    for (i = 0; i < VOL_GRID; i++) {
+      out_words[t * VOL_GRID + i] = out.metric[t][i];
+    }
+  }
+  out_words[4 * VOL_GRID] = out.recoveries;
+}
+
+void vol_dpi_set_exhaustive(int on)
+{
+  vol_model_set_exhaustive(on);
+}

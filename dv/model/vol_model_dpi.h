@@ -53,6 +53,11 @@ void vol_dpi_sweep_metrics(int nt, int mod, const long long *l, const long long 
 /* metric[256] of a reference ordering to llr[8] of its layer (q used) */
 void vol_dpi_llr_layer(int mod, const long long *metric, long long kout, int apriori_en, const int *la, int clipped,
                        int clip_shift, int erased, int *llr);
+/* in_words[249] (nt, mod, u, p, purge_en, then l_diag, l_off, c, nearest, quad and cost of vol_trellis_re_in_t,
+   last index fastest) to out_words[1025] (metric[4][256], recoveries), by the exhaustive reference when exhaustive is 1 */
+void vol_dpi_trellis_re(int exhaustive, const long long *in_words, long long *out_words);
+/* vol_model_set_exhaustive */
+void vol_dpi_set_exhaustive(int on);
 
 #ifdef __cplusplus
 }

@@ -146,7 +146,7 @@ void vol_gram(const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS], int nr, int nt, i
               vol_gram_t *out)
 {
   int64_t cq = vol_cq(mod);
-  int shift = 9 + gc->n0_exp;
+  int shift = 6 + gc->n0_exp;
   int r;
   int k;
   int l;
@@ -156,8 +156,8 @@ void vol_gram(const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS], int nr, int nt, i
   /* Scale the channel */
   for (r = 0; r < nr; r++) {
     for (l = 0; l < nt; l++) {
-      out->hs[r][l].re = vol_sat(vol_rnd(h[r][l].re * cq, shift), 18);
-      out->hs[r][l].im = vol_sat(vol_rnd(h[r][l].im * cq, shift), 18);
+      out->hs[r][l].re = vol_sat(vol_rnd(h[r][l].re * cq, shift), 21);
+      out->hs[r][l].im = vol_sat(vol_rnd(h[r][l].im * cq, shift), 21);
     }
   }
 
@@ -171,10 +171,10 @@ void vol_gram(const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS], int nr, int nt, i
         acc.im += p.im;
       }
       if (k == l) {
-        out->g[k][k].re = vol_sat(vol_rnd(acc.re, 4) + gc->load, 34);
+        out->g[k][k].re = vol_sat(vol_rnd(acc.re, 10) + gc->load, 34);
         out->g[k][k].im = 0;
       } else {
-        out->g[k][l] = crnd_sat(acc, 4, 34);
+        out->g[k][l] = crnd_sat(acc, 10, 34);
         out->g[l][k] = cconj(out->g[k][l]);
       }
     }
@@ -278,6 +278,15 @@ static void dfe_consts(vol_order_t *o, int64_t load)
   o->dfe.im = vol_sat(vol_rnd(v_im * o->kappa, 11), 22);
 }
 
+/* Ordering and depth (1 or 2) that give the pivot of each layer, per NT */
+static const int pivot_source[5][VOL_MAX_LAYERS][2] = {
+    {{0, 1}, {0, 1}, {0, 1}, {0, 1}},
+    {{0, 1}, {0, 1}, {0, 1}, {0, 1}},
+    {{0, 1}, {1, 1}, {0, 1}, {0, 1}},
+    {{0, 1}, {2, 1}, {1, 2}, {0, 1}},
+    {{0, 1}, {0, 2}, {2, 1}, {2, 2}},
+};
+
 int vol_chol(const vol_cplx_t g[VOL_MAX_LAYERS][VOL_MAX_LAYERS], int mode, int nt, int mod, const vol_grp_const_t *gc,
              uint32_t pivot_floor, vol_factor_t *out)
 {
@@ -312,13 +321,29 @@ int vol_chol(const vol_cplx_t g[VOL_MAX_LAYERS][VOL_MAX_LAYERS], int mode, int n
   for (k = 0; k < VOL_MAX_LAYERS; k++) {
     out->pivot[k] = 0xFFFFFF;
   }
-  if (nt > 2 || out->norders != nt) {
+  if (out->norders != nt) {
     return out->norders;
   }
   out->pivots_valid = 1;
-  for (t = 0; t < out->norders; t++) {
-    int64_t pivot = vol_usat(vol_rnd(out->ord[t].d[0] * gc->rm * vol_cqinv(mod), 18), 24);
-    k = out->ord[t].layer[0];
+  for (k = 0; k < nt; k++) {
+    const vol_order_t *o = &out->ord[pivot_source[nt][k][0]];
+    int64_t d = o->d[0];
+    int64_t pivot;
+
+    /* Scale d_2 by d_1 / (d_1 + |l_21|^2) for a layer taken at depth 2 */
+    if (pivot_source[nt][k][1] == 2) {
+      int64_t s = vol_usat(o->d[0] + vol_rnd(o->l[1][0].re * o->l[1][0].re + o->l[1][0].im * o->l[1][0].im, 10),
+                           34);
+      int64_t yf;
+      int kf;
+      int64_t f;
+      vol_isq((uint64_t)s, 10, &yf, &kf);
+      f = vol_rnd(o->d[0] * vol_rnd(yf * yf, 16), 10 + 2 * kf);
+      f = f < 65536 ? f : 65536;
+      d = vol_rnd(o->d[1] * f, 16);
+    }
+
+    pivot = vol_usat(vol_rnd(d * gc->rm * vol_cqinv(mod), 18), 24);
     out->pivot[k] = pivot;
     out->erased[k] = pivot < (int64_t)pivot_floor;
     out->nerased += out->erased[k];
@@ -345,7 +370,7 @@ void vol_mf_b(const vol_gram_t *gram, const vol_cplx_t y[VOL_MAX_ANT], int nr, i
         acc.im += p.im;
       }
     }
-    b[l] = crnd_sat(acc, n0_exp - 3, 34);
+    b[l] = crnd_sat(acc, n0_exp, 34);
   }
 }
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Single-layer LLR signs of the model against py3gpp's soft demodulator."""
+"""Single-layer LLR signs of the model in exact and linear mode against py3gpp's soft demodulator."""
 
 import numpy as np
 from py3gpp import nrSymbolDemodulate
@@ -37,10 +37,13 @@ def main():
         cov, e_r = volmodel.fit_cov(n0 * AMP * AMP)
         job.cov[:, :NR] = cov
         job.e_r[:] = e_r
-        code, llr, _ = job.run()
-        report.check(code == 0, "%s job ends OK" % name)
-        if code != 0:
-            continue
+        results = {}
+        for mode, mode_name in ((volmodel.MODE_EXACT, "exact"), (volmodel.MODE_LINEAR, "linear")):
+            job.mode = mode
+            code, llr, _ = job.run()
+            report.check(code == 0, "%s %s job ends OK" % (name, mode_name))
+            if code == 0:
+                results[mode_name] = llr
         yq = job.y / AMP
 
         # Equalize each RE for the scalar demodulators
@@ -61,15 +64,17 @@ def main():
             source = "NumPy max-log (py3gpp has no soft %s)" % name
 
         # Compare signs where the model's LLR is at least 2 units from zero. A zero LLR has no sign.
-        firm = np.abs(llr) >= 2
-        agree = np.sign(llr) == np.sign(ref)
-        wrong = int(np.sum(firm & ~agree))
-        unit_wrong = int(np.sum((np.abs(llr) == 1) & ~agree))
-        zeros = int(np.sum(llr == 0))
-        print("  %d bits: %d firm disagreements, %d disagreements at one unit, %d zero LLRs"
-              % (llr.size, wrong, unit_wrong, zeros), flush=True)
-        report.check(wrong == 0, "%s signs agree with %s" % (name, source))
-        report.check(unit_wrong <= llr.size // 100, "%s disagreements at one unit under 1%%" % name)
+        for mode_name, llr in results.items():
+            firm = np.abs(llr) >= 2
+            agree = np.sign(llr) == np.sign(ref)
+            wrong = int(np.sum(firm & ~agree))
+            unit_wrong = int(np.sum((np.abs(llr) == 1) & ~agree))
+            zeros = int(np.sum(llr == 0))
+            print("  %s mode, %d bits: %d firm disagreements, %d disagreements at one unit, %d zero LLRs"
+                  % (mode_name, llr.size, wrong, unit_wrong, zeros), flush=True)
+            report.check(wrong == 0, "%s %s mode signs agree with %s" % (name, mode_name, source))
+            report.check(unit_wrong <= llr.size // 100, "%s %s mode disagreements at one unit under 1%%"
+                         % (name, mode_name))
     report.finish()
 
 

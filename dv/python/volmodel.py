@@ -82,9 +82,11 @@ def model_map(mod):
 class Job:
     """A job in the memory image: descriptor, channel, group records and samples."""
 
-    def __init__(self, nt, nr, mod, nsc, nsym, mode=MODE_EXACT, density=0, apriori=False, llr_scale=16, tag=1):
+    def __init__(self, nt, nr, mod, nsc, nsym, mode=MODE_EXACT, density=0, apriori=False, llr_scale=16, tag=1,
+                 u=1, p=1, purge=False):
         self.nt, self.nr, self.mod, self.nsc, self.nsym = nt, nr, mod, nsc, nsym
         self.mode, self.density, self.apriori, self.llr_scale, self.tag = mode, density, apriori, llr_scale, tag
+        self.u, self.p, self.purge = u, p, purge
         self.q = bits_per_symbol(mod)
         self.groups = (nsc + 47) // 48
         self.pivot_floor = 0
@@ -101,8 +103,9 @@ class Job:
 
     def words(self):
         shape = (self.nt | (self.nr << 4) | (self.mod << 8) | (self.mode << 12) | (self.density << 16)
-                 | (int(self.apriori) << 20))
-        return [self.tag, shape, 0, self.nsc | (self.nsym << 16), self.llr_scale,
+                 | (int(self.apriori) << 20) | (int(self.purge) << 21))
+        trellis = self.u | (self.p << 8) if self.mode == MODE_TRELLIS else 0
+        return [self.tag, shape, trellis, self.nsc | (self.nsym << 16), self.llr_scale,
                 CH_ADDR, GRP_ADDR, Y_ADDR, LA_ADDR, LLR_ADDR, STATUS_ADDR,
                 self.pivot_floor, self.n0_floor, 0x400, self.clip_level, self.clip_shift, 0]
 

@@ -347,8 +347,9 @@ module tb_chol;
     h.half = half_next;
     h.n_est = EstIdxW'(n_est);
     h.n0_m = N0MantW'(rand_range(16384, 65535));
-    // Take the least exponent for opposite full-scale columns, so the Gram entries saturate
-    h.n0_e = (cls_fixed == 7) ? N0ExpW'(-4) : N0ExpW'(rand_range(-4, 16));
+    // Draw the noise exponent over the range that the noise-floor minimum allows, and take
+    // the least one for opposite full-scale columns, which gives the largest Gram entries
+    h.n0_e = (cls_fixed == 7) ? N0ExpW'(5) : N0ExpW'(rand_range(5, 16));
     h.exp_ch = ExpW'($urandom);
     for (int s = 0; s < MaxSym; s++) h.exp_sym[s] = ExpW'($urandom);
     h.pivot_floor = ($urandom_range(3) == 0) ? '0 : PivotFloorW'($urandom_range(2048));
