@@ -29,6 +29,7 @@ rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
 rtl/vol_llr_cost.sv
 rtl/vol_llr_out.sv
+rtl/vol_llr_lin.sv
 rtl/vol_llr_pack.sv
 rtl/vol_llr.sv
 rtl/vol_trellis_lane.sv

@@ -249,14 +249,13 @@ module vol_chol_post
   logic [MaxLayers-1:0][GW-1:0] layer_src;
 
   // Take each layer from depth 1 or depth 2 of its ordering
-  // Linear mode reports a pivot at one layer only.
   always_comb begin
     layer_en  = '0;
     layer_src = '0;
     if (nt_i == 3'd1) begin
       layer_en  = 4'b0001;
       layer_src = {{3{GW'(0)}}, d1_i[0]};
-    end else if (mode_i != ModeLinear) begin
+    end else begin
       unique case (nt_i)
         3'd2: begin
           layer_en  = 4'b0011;

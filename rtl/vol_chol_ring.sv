@@ -83,10 +83,7 @@ module vol_chol_ring
   // Orderings and step lists
   // ---------------------------------------------------------------------------
 
-  function automatic logic [StepW-1:0] step_count(vol_mode_e mode, logic [2:0] nt);
-    if (mode == ModeLinear) begin
-      return StepW'(nt);
-    end
+  function automatic logic [StepW-1:0] step_count(logic [2:0] nt);
     unique case (nt)
       3'd2: return StepW'(4);
       3'd3: return StepW'(8);
@@ -96,7 +93,7 @@ module vol_chol_ring
   endfunction
 
   // Shared prefix rows are skipped, the orderings that own them supply them
-  function automatic step_t step_info(vol_mode_e mode, logic [2:0] nt, logic [StepW-1:0] index);
+  function automatic step_t step_info(logic [2:0] nt, logic [StepW-1:0] index);
     localparam step_t Nt3Steps[8] = '{5'h05, 5'h02, 5'h00, 5'h0D, 5'h0A, 5'h15, 5'h12, 5'h10};
     localparam step_t Nt4Steps[12] = '{
         5'h07,
@@ -113,7 +110,7 @@ module vol_chol_ring
         5'h1C
     };
     step_t info;
-    if (mode == ModeLinear || nt == 3'd1) begin
+    if (nt == 3'd1) begin
       info.t = '0;
       info.row = LayerW'(nt - 3'd1 - 3'(index));
       info.reload = (index == '0);
@@ -128,11 +125,11 @@ module vol_chol_ring
   endfunction
 
   // Layer searched at each depth of an ordering
-  function automatic logic [MaxLayers-1:0][LayerW-1:0] order_layers(vol_mode_e mode, logic [2:0] nt,
+  function automatic logic [MaxLayers-1:0][LayerW-1:0] order_layers(logic [2:0] nt,
                                                                     logic [LayerW-1:0] t);
     logic [MaxLayers-1:0][LayerW-1:0] layers;
     layers = {2'd3, 2'd2, 2'd1, 2'd0};
-    if (mode == ModeLinear || nt == 3'd1) begin
+    if (nt == 3'd1) begin
       return layers;
     end
     unique case (nt)
@@ -245,7 +242,6 @@ module vol_chol_ring
   logic retire;
   logic load_new;
   logic issue;
-  vol_mode_e step_mode;
   logic [2:0] step_nt;
   logic [StepW-1:0] step_index;
   step_t info;
@@ -261,14 +257,13 @@ module vol_chol_ring
   assign issue = load_new || (cur_busy && !cur_done);
 
   always_comb begin
-    step_mode = load_new ? in_mode_i : mode_q[ptr_q];
     step_nt = load_new ? in_nt_i : nt_q[ptr_q];
     step_index = load_new ? '0 : step_q[ptr_q];
     step_load = load_new ? in_load_i : load_q[ptr_q];
-    info = step_info(step_mode, step_nt, step_index);
+    info = step_info(step_nt, step_index);
     gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_q[ptr_q];
     work_cur = work_q[ptr_q];
-    work_src = info.reload ? permute(gram_src, order_layers(step_mode, step_nt, info.t)) : work_cur;
+    work_src = info.reload ? permute(gram_src, order_layers(step_nt, info.t)) : work_cur;
   end
 
   // Turn the ring
@@ -295,7 +290,7 @@ module vol_chol_ring
   // Load a new context
   always_ff @(posedge clk_i) begin
     if (load_new) begin
-      nsteps_q[ptr_q] <= step_count(in_mode_i, in_nt_i);
+      nsteps_q[ptr_q] <= step_count(in_nt_i);
       seq_q[ptr_q] <= enter_seq_q;
       nt_q[ptr_q] <= in_nt_i;
       mode_q[ptr_q] <= in_mode_i;
@@ -679,18 +674,16 @@ module vol_chol_ring
   logic deep_fire;
   logic deep_lane;
   logic [2:0] s8_nt;
-  vol_mode_e s8_mode;
   logic [LayerW-1:0] s8_t;
 
   assign s8_nt = nt_q[s8_tag_q.slot];
-  assign s8_mode = mode_q[s8_tag_q.slot];
-  assign s8_t = s8_tag_q.t;
+  assign s8_t  = s8_tag_q.t;
 
   // Pick the step that closes each depth-2 pivot
   always_comb begin
     deep_fire = 1'b0;
     deep_lane = 1'b0;
-    if (s8_valid_q && s8_mode != ModeLinear) begin
+    if (s8_valid_q) begin
       if (s8_nt == 3'd3 && s8_t == 2'd1 && s8_tag_q.row == 2'd1) begin
         deep_fire = 1'b1;
       end
@@ -733,15 +726,15 @@ module vol_chol_ring
 
   // Copy the shared prefix rows from the ordering that computed them
   function automatic vol_factor_t [MaxOrders-1:0] share_rows(vol_factor_t [MaxOrders-1:0] fac,
-                                                             vol_mode_e mode, logic [2:0] nt);
+                                                             logic [2:0] nt);
     vol_factor_t [MaxOrders-1:0] shared;
     shared = fac;
-    if (mode != ModeLinear && nt == 3'd3) begin
+    if (nt == 3'd3) begin
       shared[1].l_diag[0] = fac[0].l_diag[0];
       shared[1].inv_m[0]  = fac[0].inv_m[0];
       shared[1].inv_e[0]  = fac[0].inv_e[0];
     end
-    if (mode != ModeLinear && nt == 3'd4) begin
+    if (nt == 3'd4) begin
       for (int dst = 1; dst < MaxOrders; dst += 2) begin
         for (int row = 0; row < 2; row++) begin
           shared[dst].l_diag[row] = fac[dst-1].l_diag[row];
@@ -768,7 +761,7 @@ module vol_chol_ring
       ret_est_o  <= est_q[ptr_q];
       ret_last_o <= last_q[ptr_q];
       ret_hs_o   <= hs_q[ptr_q];
-      ret_fac_o  <= share_rows(fac_q[ptr_q], mode_q[ptr_q], nt_q[ptr_q]);
+      ret_fac_o  <= share_rows(fac_q[ptr_q], nt_q[ptr_q]);
       ret_slot_o <= ptr_q;
       for (int t = 0; t < 3; t++) begin
         ret_d1_o[t] <= dsave_q[ptr_q][t][0];

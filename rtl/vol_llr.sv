@@ -34,6 +34,7 @@ module vol_llr
 
   // REs held for the lanes with their a priori bytes
   localparam int unsigned PriorDepth = 16;
+  localparam int unsigned LaneCountW = $clog2(PriorDepth + 1);
   localparam int unsigned PriorPtrW = $clog2(PriorDepth);
   localparam int unsigned PriorCountW = $clog2(PriorDepth + 1);
 
@@ -45,6 +46,14 @@ module vol_llr
     logic first_chunk;
     logic last_chunk;
   } llr_rec_t;
+
+  // One layer of a linear RE with its per-PAM minima
+  typedef struct packed {
+    vol_llr_ctx_t ctx;
+    logic [LayerW-1:0] layer;
+    logic last;
+    logic [1:0][MaxLevels-1:0][MetricW-1:0] minima;
+  } lin_layer_t;
 
   logic store;
   logic [DataW-1:0] store_data;
@@ -59,6 +68,20 @@ module vol_llr
   logic rec_valid;
   logic rec_ready;
   llr_rec_t rec;
+
+  logic cost_valid;
+  logic cost_ready;
+  vol_re_cost_t cost_re;
+  logic cost_linear;
+  logic lin_re_valid;
+  logic lin_re_ready;
+  logic lin_allow;
+  logic lin_busy;
+  logic lin_valid;
+  lin_layer_t lin_layer;
+  logic lane_send;
+  logic lane_close;
+  logic [LaneCountW-1:0] lane_count_q;
 
   // ---------------------------------------------------------------------------
   // Cost stage
@@ -78,9 +101,48 @@ module vol_llr
       .room_i       (prior_room),
       .store_o      (store),
       .store_data_o (store_data),
-      .re_valid_o   (re_valid_o),
-      .re_ready_i   (re_ready_i),
-      .re_o         (re_o)
+      .re_valid_o   (cost_valid),
+      .re_ready_i   (cost_ready),
+      .re_o         (cost_re)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Linear REs bypass the lanes
+  // ---------------------------------------------------------------------------
+
+  // A linear RE waits until every earlier RE has left the lanes, and a lane RE
+  // waits until the linear unit is empty, so that the output stage sees the
+  // REs in the order of the cost stage.
+  assign cost_linear = (cost_re.sol.re.tok.job.mode == ModeLinear);
+  assign re_valid_o = cost_valid && !cost_linear && !lin_busy;
+  assign re_o = cost_re;
+  assign lin_re_valid = cost_valid && cost_linear;
+  assign cost_ready = cost_linear ? lin_re_ready : (re_ready_i && !lin_busy);
+  assign lane_send = re_valid_o && re_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_count_q <= '0;
+    end else begin
+      lane_count_q <= lane_count_q + LaneCountW'(lane_send) - LaneCountW'(lane_close);
+    end
+  end
+
+  assign lin_allow = (lane_count_q == '0) && re_credit_o;
+
+  vol_llr_lin #(
+      .Cfg  (Cfg),
+      .lin_t(lin_layer_t)
+  ) u_lin (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .re_valid_i (lin_re_valid),
+      .re_ready_o (lin_re_ready),
+      .re_i       (cost_re),
+      .allow_i    (lin_allow),
+      .busy_o     (lin_busy),
+      .out_valid_o(lin_valid),
+      .out_o      (lin_layer)
   );
 
   // ---------------------------------------------------------------------------
@@ -118,7 +180,8 @@ module vol_llr
 
   vol_llr_out #(
       .Cfg  (Cfg),
-      .rec_t(llr_rec_t)
+      .rec_t(llr_rec_t),
+      .lin_t(lin_layer_t)
   ) u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -126,6 +189,9 @@ module vol_llr
       .final_pass_i  (final_pass_i),
       .final_ctx_i   (final_ctx_i),
       .final_metric_i(final_metric_i),
+      .final_close_o (lane_close),
+      .lin_valid_i   (lin_valid),
+      .lin_i         (lin_layer),
       .prior_valid_i (prior_held),
       .prior_i       (prior_mem_q[prior_read_q]),
       .prior_pop_o   (prior_pop),
@@ -159,6 +225,14 @@ module vol_llr
   else $error("vol_llr: a priori FIFO overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pop |-> prior_held)
   else $error("vol_llr: a priori FIFO read while empty");
+
+  // Lane and linear REs never overlap, and every lane RE that closes was sent
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_send |-> !lin_busy)
+  else $error("vol_llr: lane RE sent past a linear RE");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_close |-> lane_count_q != '0)
+  else $error("vol_llr: lane RE closed that was never sent");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_valid |-> lane_count_q == '0)
+  else $error("vol_llr: linear layer beside a lane RE");
 `endif
 
 endmodule

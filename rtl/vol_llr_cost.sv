@@ -140,10 +140,12 @@ module vol_llr_cost
       positive_q[k] <= !la[LlrW-1] && (la != '0);
       negative_q[k] <= la[LlrW-1];
     end
+    // Leave the bias out in linear mode, whose estimate is already unbiased
     for (int unsigned j = 0; j < MaxLevels; j++) begin
       bias_product = BiasRawW'(re_i.gconst.mcq2) *
           BiasRawW'(BiasFactor[re_i.re.tok.job.modulation][j]);
-      bias_q[j] <= BiasW'((bias_product + BiasRawW'(2048)) >> 12);
+      bias_q[j] <= (re_i.re.tok.job.mode == ModeLinear) ? '0 :
+          BiasW'((bias_product + BiasRawW'(2048)) >> 12);
     end
   end
 
@@ -328,6 +330,11 @@ module vol_llr_cost
   else $error("vol_llr_cost: thresholds for a finished slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (SlotW + 1)'(Slots))
   else $error("vol_llr_cost: slot overflow");
+
+  // Linear REs take the prior alone
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take && re_i.re.tok.job.mode == ModeLinear |-> bias_q == '0)
+  else $error("vol_llr_cost: bias in a linear-mode table");
 
   // Prior records only for jobs that read them
   assert property (@(posedge clk_i) disable iff (!rst_ni)

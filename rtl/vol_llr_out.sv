@@ -4,7 +4,8 @@ module vol_llr_out
   import vol_pkg::*;
 #(
     parameter vol_cfg_t Cfg = VolCfgDefault,
-    parameter type rec_t = logic
+    parameter type rec_t = logic,
+    parameter type lin_t = logic
 ) (
     input logic clk_i,
     // The reset also gates the assertions, which Verilator takes for a synchronous use
@@ -18,6 +19,9 @@ module vol_llr_out
     input vol_llr_ctx_t final_ctx_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic [Cfg.lanes-1:0][MetricW-1:0] final_metric_i,
+    output logic final_close_o,
+    input logic lin_valid_i,
+    input lin_t lin_i,
     input logic prior_valid_i,
     input logic [DataW-1:0] prior_i,
     output logic prior_pop_o,
@@ -103,11 +107,25 @@ module vol_llr_out
   logic [DataW-1:0] prior_q;
   logic [SlotW-1:0] reserved_q;
   logic rec_pop;
+  logic in_valid;
+  logic in_last;
+  logic [LayerW-1:0] in_layer;
+  // The poisoned flag needs no action here, the job reports its read error
+  // verilator lint_off UNUSEDSIGNAL
+  vol_llr_ctx_t in_ctx;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign opening = final_valid_i && !open_q;
-  assign closing = final_valid_i && final_pass_i.last_pass &&
-      (layers_q + 3'd1 >= final_ctx_i.tok.job.nt);
+  // A linear layer enters as a final pass that carries its minima, so the
+  // lanes and the linear unit share the RE order and the a priori FIFO
+  assign in_valid = final_valid_i || lin_valid_i;
+  assign in_last = lin_valid_i || final_pass_i.last_pass;
+  assign in_layer = lin_valid_i ? lin_i.layer : final_pass_i.ref_layer;
+  assign in_ctx = lin_valid_i ? lin_i.ctx : final_ctx_i;
+
+  assign opening = in_valid && !open_q;
+  assign closing = in_valid && in_last && (layers_q + 3'd1 >= in_ctx.tok.job.nt);
   assign prior_pop_o = opening;
+  assign final_close_o = closing && !lin_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +140,7 @@ module vol_llr_out
         if (opening) begin
           open_q <= 1'b1;
         end
-        if (final_valid_i && final_pass_i.last_pass) begin
+        if (in_valid && in_last) begin
           layers_q <= layers_q + 3'd1;
         end
       end
@@ -144,6 +162,8 @@ module vol_llr_out
   // ---------------------------------------------------------------------------
 
   logic pass_valid_q;
+  logic pass_lin_q;
+  logic [1:0][MaxLevels-1:0][MetricW-1:0] lin_min_q;
   logic pass_last_q;
   logic [3:0] pass_index_q;
   layer_t pass_info_q;
@@ -153,8 +173,16 @@ module vol_llr_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_valid_q <= 1'b0;
+      pass_lin_q   <= 1'b0;
     end else begin
-      pass_valid_q <= final_valid_i;
+      pass_valid_q <= in_valid;
+      pass_lin_q   <= lin_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lin_valid_i) begin
+      lin_min_q <= lin_i.minima;
     end
   end
 
@@ -170,23 +198,23 @@ module vol_llr_out
       end
       col_min_q[col] <= min_tree(column, Rows);
     end
-    pass_last_q <= final_pass_i.last_pass;
-    pass_index_q <= final_pass_i.pass;
+    pass_last_q <= in_last;
+    pass_index_q <= lin_valid_i ? '0 : final_pass_i.pass;
     pass_info_q.re_last <= closing;
-    pass_info_q.layer <= final_pass_i.ref_layer;
-    pass_info_q.nt <= final_ctx_i.tok.job.nt;
-    pass_info_q.modulation <= final_ctx_i.tok.job.modulation;
-    pass_info_q.apriori_en <= final_ctx_i.tok.job.apriori_en;
-    pass_info_q.clip <= final_ctx_i.clip;
-    pass_info_q.clip_shift <= final_ctx_i.tok.job.clip_shift;
-    pass_info_q.erase <= final_ctx_i.erase[final_pass_i.ref_layer];
-    pass_info_q.erase_count <= 3'(erased_layers(final_ctx_i.erase, final_ctx_i.tok.job.nt));
-    pass_info_q.k_out <= final_ctx_i.k_out;
+    pass_info_q.layer <= in_layer;
+    pass_info_q.nt <= in_ctx.tok.job.nt;
+    pass_info_q.modulation <= in_ctx.tok.job.modulation;
+    pass_info_q.apriori_en <= in_ctx.tok.job.apriori_en;
+    pass_info_q.clip <= in_ctx.clip;
+    pass_info_q.clip_shift <= in_ctx.tok.job.clip_shift;
+    pass_info_q.erase <= in_ctx.erase[in_layer];
+    pass_info_q.erase_count <= 3'(erased_layers(in_ctx.erase, in_ctx.tok.job.nt));
+    pass_info_q.k_out <= in_ctx.k_out;
     pass_info_q.la <= '0;
-    pass_info_q.re_idx <= final_ctx_i.tok.re_idx;
-    pass_info_q.jseq <= final_ctx_i.tok.job.jseq;
-    pass_info_q.first_chunk <= final_ctx_i.tok.first_chunk;
-    pass_info_q.last_chunk <= final_ctx_i.tok.last_chunk;
+    pass_info_q.re_idx <= in_ctx.tok.re_idx;
+    pass_info_q.jseq <= in_ctx.tok.job.jseq;
+    pass_info_q.first_chunk <= in_ctx.tok.first_chunk;
+    pass_info_q.last_chunk <= in_ctx.tok.last_chunk;
   end
 
   function automatic int unsigned erased_layers(logic [MaxLayers-1:0] erase, logic [2:0] nt);
@@ -224,7 +252,7 @@ module vol_llr_out
   end
 
   always_ff @(posedge clk_i) begin
-    if (pass_valid_q) begin
+    if (pass_valid_q && !pass_lin_q) begin
       acc_i_q <= acc_i_next;
       acc_q_q <= acc_q_next;
     end
@@ -242,8 +270,8 @@ module vol_llr_out
   always_ff @(posedge clk_i) begin
     int unsigned q;
     q = int'(bits_per_sym(pass_info_q.modulation));
-    layer_min_q[0] <= acc_i_next;
-    layer_min_q[1] <= acc_q_next;
+    layer_min_q[0] <= pass_lin_q ? lin_min_q[0] : acc_i_next;
+    layer_min_q[1] <= pass_lin_q ? lin_min_q[1] : acc_q_next;
     layer_q <= pass_info_q;
     for (int unsigned b = 0; b < MaxBits; b++) begin
       layer_q.la[b] <= (b < q && pass_info_q.apriori_en) ?
@@ -467,12 +495,20 @@ module vol_llr_out
   vol_re_tok_t open_tok_q;
   always_ff @(posedge clk_i) begin
     if (opening) begin
-      open_tok_q <= final_ctx_i.tok;
+      open_tok_q <= in_ctx.tok;
     end
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   final_valid_i && open_q |-> final_ctx_i.tok == open_tok_q)
+                   in_valid && open_q |-> in_ctx.tok == open_tok_q)
   else $error("vol_llr_out: passes of two REs interleaved");
+
+  // A linear RE closes at its last layer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_valid_i |-> lin_i.last == closing)
+  else $error("vol_llr_out: linear RE closed at the wrong layer");
+
+  // The lanes and the linear unit never deliver together
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(final_valid_i && lin_valid_i))
+  else $error("vol_llr_out: final pass and linear layer in one cycle");
 
   // Exactly one set of bytes per layer, all layers before the RE leaves
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -48,10 +48,22 @@ module vol_mf
   localparam int unsigned SquareW = 2 * ResW;
   localparam int unsigned QuadSumW = MetricW + 2;
   localparam int unsigned QuadStages = 7;
+  localparam int unsigned PivotOne = 256;
+  localparam int unsigned RecipW = IsqW;
+  localparam int unsigned GainW = IsqW + 8;
+  localparam int unsigned GainJoinW = PivotW + RecipW;
+  localparam int unsigned WeightJoinW = PivotW + Mcq2W;
+  localparam int unsigned GainLowW = 13;
+  localparam int unsigned XtPartW = ShatW + GainLowW + 1;
+  localparam int unsigned XtJoinW = ShatW + GainW + 1;
+  // Stage of the label delay at which the unbiased estimate starts, so that
+  // its three stages end at the join
+  localparam int unsigned XtStart = QuadStages - 4;
 
   // Per-ordering working set, indexed by virtual depth (the last depth is always index 3)
   typedef struct packed {
     logic last;
+    logic linear;
     logic [OrderW-1:0] order;
     logic [2:0] nt;
     vol_mod_e modulation;
@@ -78,7 +90,15 @@ module vol_mf
   typedef struct packed {
     vol_order_sol_t [MaxOrders-1:0] sol;
     logic [MaxOrders-1:0][MetricW-1:0] quad;
+    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
+    logic [MaxLayers-1:0][MetricW-1:0] weight;
   } result_t;
+
+  // Gain and weight of every layer of a linear RE
+  typedef struct packed {
+    logic [MaxLayers-1:0][GainW-1:0]   gain;
+    logic [MaxLayers-1:0][MetricW-1:0] weight;
+  } lin_t;
 
   // ---------------------------------------------------------------------------
   // Constant tables
@@ -169,17 +189,23 @@ module vol_mf
   logic [OrderW-1:0] order_q;
   logic [2:0] order_count;
   logic last_order;
+  logic linear;
   logic issue;
+  logic sub_issue;
   logic accept;
   logic [SlotW-1:0] in_use_q;
   logic slot_free;
   logic deliver;
   work_t issue_work;
 
-  assign order_count = (re_i.re.tok.job.mode == ModeLinear) ? 3'd1 : re_i.re.tok.job.nt;
+  // A linear RE takes one cycle per layer for its gains but substitutes with
+  // the first ordering only
+  assign linear = (re_i.re.tok.job.mode == ModeLinear);
+  assign order_count = re_i.re.tok.job.nt;
   assign last_order = (3'(order_q) + 3'd1 >= order_count);
   assign slot_free = (32'(in_use_q) < Slots);
   assign issue = re_valid_i && (slot_free || order_q != '0);
+  assign sub_issue = issue && (!linear || order_q == '0);
   assign accept = issue && last_order;
   assign re_ready_o = accept;
 
@@ -193,7 +219,8 @@ module vol_mf
       nt = 1;
     end
     shift = MaxLayers - nt;
-    issue_work.last = last_order;
+    issue_work.last = last_order || linear;
+    issue_work.linear = linear;
     issue_work.order = order_q;
     issue_work.nt = 3'(nt);
     issue_work.modulation = re_i.re.tok.job.modulation;
@@ -236,12 +263,12 @@ module vol_mf
     if (!rst_ni) begin
       step_valid[0] <= 1'b0;
     end else begin
-      step_valid[0] <= issue;
+      step_valid[0] <= sub_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (sub_issue) begin
       step_work[0] <= issue_work;
     end
   end
@@ -465,6 +492,7 @@ module vol_mf
 
   logic sol_valid_q;
   logic sol_last_q;
+  logic sol_linear_q;
   logic [OrderW-1:0] sol_order_q;
   vol_order_sol_t sol_q;
 
@@ -497,6 +525,7 @@ module vol_mf
     shift = MaxLayers - int'(step_work[Steps].nt);
     q = int'(bits_per_sym(step_work[Steps].modulation));
     sol_last_q <= step_work[Steps].last;
+    sol_linear_q <= step_work[Steps].linear;
     sol_order_q <= step_work[Steps].order;
     sol_q <= '0;
     sol_q.z0 <= step_work[Steps].z0;
@@ -679,6 +708,7 @@ module vol_mf
   // Hold the labels until the threshold part is ready
   typedef struct packed {
     logic last;
+    logic linear;
     logic [OrderW-1:0] order;
     vol_order_sol_t sol;
   } sol_item_t;
@@ -687,9 +717,10 @@ module vol_mf
   logic [QuadStages-1:0] sol_delay_valid_q;
   sol_item_t sol_item;
 
-  assign sol_item.last  = sol_last_q;
+  assign sol_item.last = sol_last_q;
+  assign sol_item.linear = sol_linear_q;
   assign sol_item.order = sol_order_q;
-  assign sol_item.sol   = sol_q;
+  assign sol_item.sol = sol_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -701,6 +732,264 @@ module vol_mf
 
   always_ff @(posedge clk_i) begin
     sol_delay_q <= {sol_delay_q[QuadStages-2:0], sol_item};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Linear gain and weight per layer, one layer per issue cycle
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [LayerW-1:0] layer;
+    logic last;
+    logic [PivotW-1:0] pivot;
+    logic [Mcq2W-1:0] mcq2;
+    logic [PivotW-1:0] g;
+  } gain_tag_t;
+
+  logic gain_start_q;
+  gain_tag_t gain_start_tag_q;
+  logic gain_isq_valid;
+  logic [IsqW-1:0] gain_y;
+  logic signed [IsqExpW-1:0] gain_k;
+  gain_tag_t gain_isq_tag;
+
+  // Form g = max(pi - 1, 2^-8) of the layer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_start_q <= 1'b0;
+    end else begin
+      gain_start_q <= issue && linear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [PivotW-1:0] pivot;
+    if (issue && linear) begin
+      pivot = re_i.entry.pivot[order_q];
+      gain_start_tag_q.layer <= LayerW'(order_q);
+      gain_start_tag_q.last <= last_order;
+      gain_start_tag_q.pivot <= pivot;
+      gain_start_tag_q.mcq2 <= re_i.gconst.mcq2;
+      gain_start_tag_q.g <= (pivot > PivotW'(PivotOne)) ? pivot - PivotW'(PivotOne) : PivotW'(1);
+    end
+  end
+
+  vol_isq #(
+      .Cfg  (Cfg),
+      .tag_t(gain_tag_t)
+  ) u_gain_isq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(gain_start_q),
+      .x_i    (GW'(gain_start_tag_q.g)),
+      .frac_i (4'd8),
+      .tag_i  (gain_start_tag_q),
+      .valid_o(gain_isq_valid),
+      .y_o    (gain_y),
+      .k_o    (gain_k),
+      .tag_o  (gain_isq_tag)
+  );
+
+  // Square the root, and multiply g by m c_q^2 in halves
+  logic [3:0] gain_valid_q;
+  gain_tag_t [3:0] gain_tag_q;
+  logic signed [3:0][IsqExpW-1:0] gain_k_q;
+  logic [2*IsqW-1:0] recip_square_q;
+  logic [HalfW+Mcq2W-1:0] weight_lo_q;
+  logic [PivotW-HalfW+Mcq2W-1:0] weight_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_valid_q <= '0;
+    end else begin
+      gain_valid_q <= {gain_valid_q[2:0], gain_isq_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gain_tag_q <= {gain_tag_q[2:0], gain_isq_tag};
+    gain_k_q <= {gain_k_q[2:0], gain_k};
+    recip_square_q <= gain_y * gain_y;
+    weight_lo_q <= gain_isq_tag.g[HalfW-1:0] * gain_isq_tag.mcq2;
+    weight_hi_q <= gain_isq_tag.g[PivotW-1:HalfW] * gain_isq_tag.mcq2;
+  end
+
+  // Round 1/g to U1.16 and join the weight halves
+  logic [RecipW-1:0] recip_q;
+  logic [WeightJoinW-1:0] weight_join_q;
+
+  always_ff @(posedge clk_i) begin
+    recip_q <= RecipW'((recip_square_q + (2 * IsqW)'(1 << 15)) >> 16);
+    weight_join_q <= (WeightJoinW'(weight_hi_q) << HalfW) + WeightJoinW'(weight_lo_q);
+  end
+
+  // Multiply pi by 1/g in halves, and round the weight to U16.4
+  logic [HalfW+RecipW-1:0] gain_lo_q;
+  logic [PivotW-HalfW+RecipW-1:0] gain_hi_q;
+  logic [1:0][MetricW-1:0] weight_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [WeightJoinW-1:0] rounded;
+    gain_lo_q <= gain_tag_q[1].pivot[HalfW-1:0] * recip_q;
+    gain_hi_q <= gain_tag_q[1].pivot[PivotW-1:HalfW] * recip_q;
+    rounded = (weight_join_q + WeightJoinW'(1 << 19)) >> 20;
+    weight_q[0] <= (rounded > WeightJoinW'(MetricMax)) ? MetricMax : MetricW'(rounded);
+    weight_q[1] <= weight_q[0];
+  end
+
+  // Join the gain halves
+  logic [GainJoinW-1:0] gain_join_q;
+
+  always_ff @(posedge clk_i) begin
+    gain_join_q <= (GainJoinW'(gain_hi_q) << HalfW) + GainJoinW'(gain_lo_q);
+  end
+
+  // Round the gain pi / g to U9.16 by 2^(8 + 2k), which is never below one
+  logic gain_done_q;
+  logic [LayerW-1:0] gain_layer_q;
+  logic gain_last_q;
+  logic [GainW-1:0] gain_q;
+  logic [MetricW-1:0] gain_weight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_done_q <= 1'b0;
+    end else begin
+      gain_done_q <= gain_valid_q[3];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    // The gain stays below 2^9, so the top bits of the rounded word are zero
+    // verilator lint_off UNUSEDSIGNAL
+    logic [GainJoinW-1:0] rounded;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [4:0] shift;
+    shift   = 5'(8 + 2 * int'(gain_k_q[3]));
+    rounded = gain_join_q;
+    if (shift != '0) begin
+      rounded = (gain_join_q + (GainJoinW'(1) << (shift - 5'd1))) >> shift;
+    end
+    gain_q <= GainW'(rounded);
+    gain_layer_q <= gain_tag_q[3].layer;
+    gain_last_q <= gain_tag_q[3].last;
+    gain_weight_q <= weight_q[1];
+  end
+
+  // Collect the layers of the RE and queue them for the estimate
+  localparam int unsigned LinPtrW = $clog2(Slots);
+  localparam int unsigned LinCountW = $clog2(Slots + 1);
+
+  lin_t lin_asm_q;
+  lin_t lin_next;
+  logic lin_push;
+  logic lin_read;
+  logic lin_use_q;
+  logic [LinPtrW-1:0] lin_write_q;
+  logic [LinPtrW-1:0] lin_read_q;
+  logic [LinCountW-1:0] lin_count_q;
+  logic [$bits(lin_t)-1:0] lin_rdata;
+  lin_t lin_head;
+
+  function automatic logic [LinPtrW-1:0] next_lin(logic [LinPtrW-1:0] ptr);
+    return (32'(ptr) == Slots - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_comb begin
+    lin_next = lin_asm_q;
+    lin_next.gain[gain_layer_q] = gain_q;
+    lin_next.weight[gain_layer_q] = gain_weight_q;
+  end
+
+  assign lin_push = gain_done_q && gain_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (gain_done_q) begin
+      lin_asm_q <= lin_push ? '0 : lin_next;
+    end
+  end
+
+  // Read the gains one stage ahead of their use, because linear REs can
+  // reach the estimate in consecutive cycles
+  assign lin_read = sol_delay_valid_q[XtStart-1] && sol_delay_q[XtStart-1].linear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lin_write_q <= '0;
+      lin_read_q  <= '0;
+      lin_count_q <= '0;
+      lin_use_q   <= 1'b0;
+    end else begin
+      if (lin_push) begin
+        lin_write_q <= next_lin(lin_write_q);
+      end
+      if (lin_read) begin
+        lin_read_q <= next_lin(lin_read_q);
+      end
+      lin_count_q <= lin_count_q + LinCountW'(lin_push) - LinCountW'(lin_read);
+      lin_use_q   <= lin_read;
+    end
+  end
+
+  vol_ram_1r1w #(
+      .Width($bits(lin_t)),
+      .Depth(Slots)
+  ) u_lin_ram (
+      .clk_i  (clk_i),
+      .we_i   (lin_push),
+      .waddr_i(lin_write_q),
+      .wdata_i(lin_next),
+      .re_i   (lin_read),
+      .raddr_i(lin_read_q),
+      .rdata_o(lin_rdata)
+  );
+
+  assign lin_head = lin_t'(lin_rdata);
+
+  // ---------------------------------------------------------------------------
+  // Unbiased estimate beside the label delay
+  // ---------------------------------------------------------------------------
+
+  logic signed [MaxLayers-1:0][1:0][1:0][XtPartW-1:0] xt_part_q;  // [layer][re/im][hi/lo]
+  logic [MaxLayers-1:0][MetricW-1:0] xt_weight_q[3];
+  logic signed [MaxLayers-1:0][1:0][XtJoinW-1:0] xt_join_q;
+  logic signed [MaxLayers-1:0][1:0][ShatW-1:0] xt_q;
+
+  // Multiply sh by the gain in halves
+  always_ff @(posedge clk_i) begin
+    xt_weight_q[0] <= lin_use_q ? lin_head.weight : '0;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      logic [GainW-1:0] gain;
+      gain = lin_use_q ? lin_head.gain[layer] : '0;
+      for (int unsigned part = 0; part < 2; part++) begin
+        logic signed [ShatW-1:0] estimate;
+        estimate = sol_delay_q[XtStart].sol.shat[layer][part];
+        xt_part_q[layer][part][1] <= XtPartW'(estimate * $signed({1'b0, gain[GainW-1:GainLowW]}));
+        xt_part_q[layer][part][0] <= XtPartW'(estimate * $signed({1'b0, gain[GainLowW-1:0]}));
+      end
+    end
+  end
+
+  // Join the halves with the rounding half
+  always_ff @(posedge clk_i) begin
+    xt_weight_q[1] <= xt_weight_q[0];
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        xt_join_q[layer][part] <= (XtJoinW'($signed(xt_part_q[layer][part][1])) <<< GainLowW) +
+            XtJoinW'($signed(xt_part_q[layer][part][0])) + XtJoinW'(1 << 15);
+      end
+    end
+  end
+
+  // Round to S6.10 and saturate
+  always_ff @(posedge clk_i) begin
+    xt_weight_q[2] <= xt_weight_q[1];
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        xt_q[layer][part] <=
+            ShatW'(sat_signed(ScaleW'($signed(xt_join_q[layer][part]) >>> 16), ShatW));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -728,6 +1017,8 @@ module vol_mf
     result_next = (join_item.order == '0) ? '0 : result_q;
     result_next.sol[join_item.order] = join_item.sol;
     result_next.quad[join_item.order] = quad_q;
+    result_next.xlin = join_item.linear ? xt_q : '0;
+    result_next.weight = join_item.linear ? xt_weight_q[2] : '0;
   end
 
   assign result_push = join_valid && join_item.last;
@@ -795,6 +1086,8 @@ module vol_mf
     re_o.erase = side_head.erase;
     re_o.sol = result_head.sol;
     re_o.quad = result_head.quad;
+    re_o.xlin = result_head.xlin;
+    re_o.gamma = result_head.weight;
   end
 
 `ifndef SYNTHESIS
@@ -827,6 +1120,21 @@ module vol_mf
   // The threshold part of an ordering meets its labels
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid[Steps] |-> ##(QuadStages + 1) join_valid)
   else $error("vol_mf: threshold part out of step with its labels");
+
+  // Gains reach the estimate before their RE, and never overflow their queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_read |-> lin_count_q != '0)
+  else $error("vol_mf: linear gains late for their RE");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_push |-> 32'(lin_count_q) < Slots)
+  else $error("vol_mf: linear gain queue overflow");
+
+  // Only the first ordering of a linear RE is substituted
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid[0] && step_work[0].linear |->
+                   step_work[0].order == '0 && step_work[0].last)
+  else $error("vol_mf: linear RE substituted with a later ordering");
+
+  // The gain pipeline runs in step with its root
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gain_start_q |-> ##5 gain_isq_valid)
+  else $error("vol_mf: gain root out of step");
 
   // Supported layer counts
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -663,7 +663,7 @@ package vol_pkg;
     vol_order_sol_t [MaxOrders-1:0] sol;
     logic [MaxOrders-1:0][MetricW-1:0] quad;  // quadratic part of the purge threshold, by ordering
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;  // linear mode estimate, by layer
-    logic [MaxLayers-1:0][KinW-1:0] gamma;  // linear mode m * gamma, by layer, U6.12
+    logic [MaxLayers-1:0][MetricW-1:0] gamma;  // linear mode weight m c_q^2 gamma, by layer, U16.4
   } vol_re_sol_t;
 
   // Per-RE cost tables by layer, axis and level

@@ -1,0 +1,316 @@
+// Linear-mode per-PAM minima
+
+module vol_llr_lin
+  import vol_pkg::*;
+#(
+    // The sizes of this stage do not depend on the configuration
+    // verilator lint_off UNUSEDPARAM
+    parameter vol_cfg_t Cfg = VolCfgDefault,
+    // verilator lint_on UNUSEDPARAM
+    parameter type lin_t = logic
+) (
+    input logic clk_i,
+    // The reset also gates the assertions, which Verilator takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic re_valid_i,
+    output logic re_ready_o,
+    // Substitution results, factors and slice thresholds belong to the lanes
+    // verilator lint_off UNUSEDSIGNAL
+    input vol_re_cost_t re_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic allow_i,
+    output logic busy_o,
+    output logic out_valid_o,
+    output lin_t out_o
+);
+
+  localparam int unsigned Stages = 5;
+  localparam int unsigned SquareW = 2 * ShatW;
+  localparam int unsigned SquareLowW = 16;
+  localparam int unsigned SlopeW = MetricW + ShatW;
+  localparam int unsigned MultW = SlopeW + 4;
+  localparam int unsigned ConstW = MetricW + SquareW + 1;
+  localparam int unsigned LevelSumW = ConstW + 2;
+  localparam int unsigned MetricSumW = LevelSumW - 20 + 2;
+  localparam int unsigned WeightMultW = MetricW + 8;
+  localparam int unsigned Amps = MaxLevels / 2;
+  localparam int unsigned FlightW = $clog2(Stages + 2);
+  localparam int unsigned ReFlightW = $clog2(LaneReInFlight + 1);
+
+  // Fields of the RE that the layers need
+  typedef struct packed {
+    vol_llr_ctx_t ctx;
+    vol_mod_e modulation;
+    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
+    logic [MaxLayers-1:0][MetricW-1:0] weight;
+    vol_cost_tab_t prior;
+  } held_t;
+
+  // Fields of a layer that ride beside the arithmetic
+  typedef struct packed {
+    vol_llr_ctx_t ctx;
+    logic [LayerW-1:0] layer;
+    logic last;
+    vol_mod_e modulation;
+    logic [1:0][MaxLevels-1:0][MetricW-1:0] prior;
+  } side_t;
+
+  // Odd amplitude index (|a| - 1) / 2 and sign of every level, [modulation][level]
+  typedef logic [3:0][MaxLevels-1:0][2:0] amp_tab_t;
+
+  function automatic amp_tab_t amp_index_table();
+    amp_tab_t tab;
+    int levels;
+    int amp;
+    tab = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      levels = 2 << mod;
+      for (int j = 0; j < levels; j++) begin
+        amp = 2 * j - (levels - 1);
+        tab[mod][j] = 3'(((amp < 0 ? -amp : amp) - 1) / 2);
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam amp_tab_t AmpIndex = amp_index_table();
+
+  // ---------------------------------------------------------------------------
+  // Hold the RE and issue one layer per cycle
+  // ---------------------------------------------------------------------------
+
+  logic held_q;
+  held_t re_q;
+  logic [LayerW-1:0] layer_q;
+  logic issue;
+  logic issue_last;
+  logic take;
+  logic [FlightW-1:0] flight_q;
+  logic [ReFlightW-1:0] re_flight_q;
+  logic start;
+
+  // Start an RE only while the output stage would grant it to the lanes,
+  // and count the REs under way here as REs in the lanes
+  assign start = held_q && (layer_q == '0) && allow_i && (32'(re_flight_q) < LaneReInFlight);
+  assign issue = start || (held_q && layer_q != '0);
+  assign issue_last = issue && (3'(layer_q) + 3'd1 >= re_q.ctx.tok.job.nt);
+  assign re_ready_o = !held_q || issue_last;
+  assign take = re_valid_i && re_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= 1'b0;
+      layer_q     <= '0;
+      flight_q    <= '0;
+      re_flight_q <= '0;
+    end else begin
+      if (take) begin
+        held_q <= 1'b1;
+      end else if (issue_last) begin
+        held_q <= 1'b0;
+      end
+      if (issue_last) begin
+        layer_q <= '0;
+      end else if (issue) begin
+        layer_q <= layer_q + 1'b1;
+      end
+      flight_q <= flight_q + FlightW'(issue) - FlightW'(out_valid_o);
+      re_flight_q <= re_flight_q + ReFlightW'(start) - ReFlightW'(out_valid_o && out_o.last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      re_q.ctx.tok <= re_i.sol.re.tok;
+      re_q.ctx.clip <= re_i.sol.re.clip;
+      re_q.ctx.poisoned <= re_i.sol.re.poisoned;
+      re_q.ctx.erase <= re_i.sol.erase;
+      re_q.ctx.k_out <= re_i.sol.gconst.k_out;
+      re_q.modulation <= re_i.sol.re.tok.job.modulation;
+      re_q.xlin <= re_i.sol.xlin;
+      re_q.weight <= re_i.sol.gamma;
+      re_q.prior <= re_i.cost;
+    end
+  end
+
+  assign busy_o = held_q || (flight_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Layer terms
+  // ---------------------------------------------------------------------------
+
+  // The metric of level j is split as w xt^2 + 2^19 - 2^11 a_j w xt, rounded
+  // by 2^20, plus a_j^2 w. The last term is a multiple of 2^20 in the
+  // product, so the sum equals rnd(w (xt - 1024 a_j)^2, 20) exactly.
+  logic  [Stages-1:0] valid_q;
+  side_t [Stages-1:0] side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    side_t side;
+    side.ctx = re_q.ctx;
+    side.layer = layer_q;
+    side.last = issue_last;
+    side.modulation = re_q.modulation;
+    side.prior = re_q.prior[layer_q];
+    if (issue) begin
+      side_q[0] <= side;
+    end
+    for (int unsigned stage = 1; stage < Stages; stage++) begin
+      if (valid_q[stage-1]) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  // Stage 1: square the estimate and form w xt
+  logic [1:0][SquareW-1:0] square_q;
+  logic signed [1:0][SlopeW-1:0] slope_q;
+  logic [MetricW-1:0] weight_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [MetricW-1:0] weight;
+    if (issue) begin
+      weight = re_q.weight[layer_q];
+      weight_q <= weight;
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        logic signed [ShatW-1:0] estimate;
+        estimate = re_q.xlin[layer_q][axis];
+        square_q[axis] <= SquareW'(estimate * estimate);
+        slope_q[axis]  <= SlopeW'($signed({1'b0, weight}) * estimate);
+      end
+    end
+  end
+
+  // Stage 2: multiply the square by w in halves, and form the a_j^2 w
+  logic [1:0][1:0][SquareW-SquareLowW+MetricW-1:0] const_part_q;  // [axis][hi/lo]
+  logic signed [1:0][SlopeW-1:0] slope2_q;
+  logic [Amps-1:0][WeightMultW-1:0] amp_weight_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        const_part_q[axis][1] <= square_q[axis][SquareW-1:SquareLowW] * weight_q;
+        const_part_q[axis][0] <= square_q[axis][SquareLowW-1:0] * weight_q;
+      end
+      slope2_q <= slope_q;
+      for (int unsigned index = 0; index < Amps; index++) begin
+        amp_weight_q[index] <= WeightMultW'(weight_q) * WeightMultW'((2 * index + 1) ** 2);
+      end
+    end
+  end
+
+  // Stage 3: join the constant term with the rounding half, and form the
+  // odd multiples of w xt
+  logic [1:0][ConstW-1:0] const_q;
+  logic signed [1:0][Amps-1:0][MultW-1:0] mult_q;
+  logic [Amps-1:0][WeightMultW-1:0] amp_weight3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        const_q[axis] <= (ConstW'(const_part_q[axis][1]) << SquareLowW) +
+            ConstW'(const_part_q[axis][0]) + ConstW'(1 << 19);
+        for (int unsigned index = 0; index < Amps; index++) begin
+          mult_q[axis][index] <= MultW'($signed(slope2_q[axis])) * $signed(MultW'(2 * index + 1));
+        end
+      end
+      amp_weight3_q <= amp_weight_q;
+    end
+  end
+
+  // Stage 4: subtract the slope term of every level and round by 2^20
+  logic signed [1:0][MaxLevels-1:0][LevelSumW-20-1:0] level_q;
+  logic [MaxLevels-1:0][WeightMultW-1:0] level_weight_q;
+
+  always_ff @(posedge clk_i) begin
+    logic signed [LevelSumW-1:0] sum;
+    logic signed [MultW-1:0] slope_term;
+    logic [2:0] index;
+    if (valid_q[2]) begin
+      for (int unsigned j = 0; j < MaxLevels; j++) begin
+        index = AmpIndex[side_q[2].modulation][j];
+        level_weight_q[j] <= amp_weight3_q[index];
+        for (int unsigned axis = 0; axis < 2; axis++) begin
+          slope_term = mult_q[axis][index];
+          if (32'(j) < 32'(levels_per_axis(side_q[2].modulation)) / 2) begin
+            sum = LevelSumW'(const_q[axis]) + (LevelSumW'(slope_term) <<< 11);
+          end else begin
+            sum = LevelSumW'(const_q[axis]) - (LevelSumW'(slope_term) <<< 11);
+          end
+          level_q[axis][j] <= (LevelSumW - 20)'(sum >>> 20);
+        end
+      end
+    end
+  end
+
+  // Stage 5: add a_j^2 w and the prior, and saturate
+  logic out_valid_q;
+  lin_t out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= valid_q[3];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic signed [MetricSumW-1:0] sum;
+    int unsigned levels;
+    if (valid_q[3]) begin
+      levels = int'(levels_per_axis(side_q[3].modulation));
+      out_q.ctx   <= side_q[3].ctx;
+      out_q.layer <= side_q[3].layer;
+      out_q.last  <= side_q[3].last;
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        for (int unsigned j = 0; j < MaxLevels; j++) begin
+          sum = MetricSumW'($signed(level_q[axis][j])) + MetricSumW'(level_weight_q[j]) +
+              MetricSumW'(side_q[3].prior[axis][j]);
+          if (j >= levels || sum > MetricSumW'(MetricMax)) begin
+            out_q.minima[axis][j] <= MetricMax;
+          end else begin
+            out_q.minima[axis][j] <= MetricW'(sum);
+          end
+        end
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o = out_q;
+
+`ifndef SYNTHESIS
+  // Input held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   re_valid_i && !re_ready_o |=> re_valid_i && $stable(
+      re_i
+  ))
+  else $error("vol_llr_lin: RE changed before it was taken");
+
+  // Only linear REs, and the layers of an RE leave in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take |-> re_i.sol.re.tok.job.mode == ModeLinear)
+  else $error("vol_llr_lin: RE of another mode");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_valid_o && !out_o.last |=> out_valid_o && out_o.layer == $past(
+      out_o.layer
+  ) + 1'b1)
+  else $error("vol_llr_lin: layers of an RE out of order");
+
+  // Layers in flight never exceed the pipeline
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_q) <= Stages + 1)
+  else $error("vol_llr_lin: layer count out of range");
+`endif
+
+endmodule
