@@ -1038,12 +1038,12 @@ post-detection SINR ``gamma_k = pi_k - 1``::
     (yg, kg) = isq(g, 8),  rg = rnd(yg * yg, 16)
     q        = rnd(pi_k * rg, 8 + 2 kg)                (U9.16, pi_k / gamma_k)
     xt       = sat(rnd(sh_k * q, 16), 16)              per part, S6.10
-    w        = usat(rnd(mcq2 * g, 20), 20)             (U16.4, m c_q^2 gamma_k)
+    w        = usat(rnd(mcq2 * g, 12), 24)             (U12.12, m c_q^2 gamma_k)
 
 For each axis and level ``j`` of the layer, with the amplitude ``a_j``::
 
     d      = xt - 1024 a_j
-    lin[j] = usat(rnd(w * d^2, 20), 20)
+    lin[j] = usat(rnd(w * d^2, 28), 20)
     min[j] = usat(lin[j] + prior[j], 20)
 
 where ``prior[j]`` is the a priori part of the cost table (the bias term is

@@ -2,9 +2,11 @@
 
 MODEL_BUILD := $(BUILD)/model
 comma := ,
-UNIT_TESTS := $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,$(t)_sim $(t)_verilator) chol_accuracy
-TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_outer_points tb_malformed_timing
-ALL_TESTS := reg_header test_model python_checks review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
+UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf
+UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
+TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_outer_points tb_malformed_timing tb_trellis_jobs \
+	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear
+ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status
 #   $(call run_test,NAME,COMMAND)
@@ -29,6 +31,7 @@ test-model: $(LOGS)/expected.txt
 
 test-python: test-model
 	$(call run_test,python_checks,VOL_BUILD=$(abspath $(MODEL_BUILD)) $(PYTHON) dv/python/run_all.py)
+	$(call run_test,factor_bound,VOL_BUILD=$(abspath $(MODEL_BUILD)) $(PYTHON) dv/python/check_factor.py --bound)
 	$(call run_test,review_cases,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) \
 		$(abspath $(MODEL_BUILD))/libvol_model.so && VOL_BUILD=$(abspath $(MODEL_BUILD)) \
 		$(PYTHON) dv/python/check_review.py)
@@ -55,12 +58,16 @@ $(eval $(call bench,tb_lanes,dv/unit/lanes/tb_lanes.f,tb_lanes,$(MODEL_DPI_C),))
 $(eval $(call bench,tb_lanes64,dv/unit/lanes/tb_lanes.f,tb_lanes,$(MODEL_DPI_C),-GLayout=1))
 $(eval $(call bench,tb_chol,dv/unit/chol/tb_chol.f,tb_chol,$(CHOL_C),,+groups=60 +seed=$(SEED) +dump=$(CHOL_DUMP)))
 $(eval $(call bench,tb_chbuf,dv/unit/chbuf/tb_chbuf.f,tb_chbuf,,))
+$(eval $(call bench,tb_trellis,dv/unit/trellis/tb_trellis.f,tb_trellis,$(MODEL_DPI_C),))
+$(eval $(call bench,tb_trellis64,dv/unit/trellis/tb_trellis.f,tb_trellis,$(MODEL_DPI_C),-GLayout=1))
+$(eval $(call bench,tb_select,dv/unit/select/tb_select.f,tb_select,,,+seed=$(SEED)))
+$(eval $(call bench,tb_select64,dv/unit/select/tb_select.f,tb_select,,-GLayout=1,+seed=$(SEED)))
 
 # Accuracy of the factors against double precision, from the Verilator run's dump
 t-chol-accuracy: t-tb_chol-verilator
 	$(call run_test,chol_accuracy,$(PYTHON) dv/unit/chol/check_factors.py $(CHOL_DUMP))
 
-test-units: $(foreach t,tb_dma tb_lanes tb_lanes64 tb_chol tb_chbuf,t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
+test-units: $(foreach t,$(UNIT_BENCHES),t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
 
 # Top-level testbench: the default tests in the simulator and from a random
 # start state, throughput and the single directed tests on their own
@@ -92,7 +99,25 @@ test-mutants: $(LOGS)/expected.txt
 	$(call run_test,mutants,$(PYTHON) scripts/mutants.py --build $(abspath $(BUILD))/mutants run \
 		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt)
 
-test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-outer-points t-tb-malformed-timing
+# Trellis and linear mode at the top level
+t-tb-trellis-jobs: $(LOGS)/expected.txt
+	$(call run_test,tb_trellis_jobs,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) \
+		+test=trellis$(comma)trellis_exhaustive$(comma)trellis_recovery))
+
+t-tb-trellis-shapes: $(LOGS)/expected.txt
+	$(call run_test,tb_trellis_shapes,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_shapes))
+
+t-tb-trellis-invariant: $(LOGS)/expected.txt
+	$(call run_test,tb_trellis_invariant,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_invariant))
+
+t-tb-trellis-throughput: $(LOGS)/expected.txt
+	$(call run_test,tb_trellis_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_throughput))
+
+t-tb-linear: $(LOGS)/expected.txt
+	$(call run_test,tb_linear,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=linear))
+
+test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-outer-points t-tb-malformed-timing \
+	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb-linear
 
 # The top-level testbench in Verilator, outside make test because the C++
 # build of the whole design takes about 20 minutes on eight cores

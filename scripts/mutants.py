@@ -47,7 +47,7 @@ UNIT_TESTS = {
     "dma": "tb_dma",
     "chol": "tb_chol",
     "chbuf": "tb_chbuf",
-    "trellis": "tb_lanes",
+    "trellis": "tb_trellis",
     "sweep": "tb_lanes",
 }
 TOP_TEST = "tb_top"

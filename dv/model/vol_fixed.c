@@ -209,7 +209,7 @@ int vol_orders(int mode, int nt, int layer[VOL_MAX_ORDERS][VOL_MAX_LAYERS])
   if (nt < 1 || nt > 4) {
     return 0;
   }
-  if (mode == VOL_MODE_LINEAR || nt == 1) {
+  if (nt == 1) {
     for (i = 0; i < nt; i++) {
       layer[0][i] = i;
     }
@@ -222,7 +222,7 @@ int vol_orders(int mode, int nt, int layer[VOL_MAX_ORDERS][VOL_MAX_LAYERS])
     layer[1][1] = 0;
     return 2;
   }
-  if (mode != VOL_MODE_TRELLIS) {
+  if (mode == VOL_MODE_EXACT) {
     return 0;
   }
   if (nt == 3) {

@@ -23,7 +23,7 @@ void vol_linear_estimate(int64_t pivot, vol_cplx_t sh, int64_t mcq2, vol_cplx_t 
   xt->im = vol_sat(vol_rnd(sh.im * q, 16), 16);
 
   /* Weight by m c_q^2 gamma */
-  *w = vol_usat(vol_rnd(mcq2 * g, 20), 20);
+  *w = vol_usat(vol_rnd(mcq2 * g, 12), 24);
 }
 
 void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2][VOL_MAX_LEVELS],
@@ -42,7 +42,7 @@ void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2]
         min[axis][j] = VOL_METRIC_MAX;
         continue;
       }
-      lin = vol_usat(vol_rnd(w * d * d, 20), 20);
+      lin = vol_usat(vol_rnd(w * d * d, 28), 20);
       min[axis][j] = vol_usat(lin + prior[axis][j], 20);
     }
   }

@@ -303,9 +303,7 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
         }
       }
       vol_gram(h, job.nr, job.nt, job.mod, &gc, &gram[est]);
-      /* Linear mode takes its layer pivots from the factors of every trellis ordering */
-      vol_chol(gram[est].g, job.mode == VOL_MODE_LINEAR ? VOL_MODE_TRELLIS : job.mode, job.nt, job.mod, &gc,
-               pivot_floor, &factor[est]);
+      vol_chol(gram[est].g, job.mode, job.nt, job.mod, &gc, pivot_floor, &factor[est]);
       count(VOL_COUNT_FLOORS, factor[est].nerased);
       if (factor[est].least_pivot < last_count[VOL_COUNT_WORST_PIVOT]) {
         last_count[VOL_COUNT_WORST_PIVOT] = factor[est].least_pivot;

@@ -104,7 +104,7 @@ typedef struct {
 typedef struct {
   int norders;
   vol_order_t ord[VOL_MAX_ORDERS];
-  int pivots_valid;                /* pivots are not formed for the single linear-mode factor at NT >= 2 */
+  int pivots_valid;                /* 0 when the mode has no orderings at this NT */
   int64_t pivot[VOL_MAX_LAYERS];   /* U16.8 */
   int erased[VOL_MAX_LAYERS];
   int nerased;
@@ -288,7 +288,7 @@ int vol_model_exhaustive(void);                          /* the setting of vol_m
 
 /* Unbiased estimate xt (S6.10) and weight w (U16.4) of one layer from its pivot (U16.8) and sh */
 void vol_linear_estimate(int64_t pivot, vol_cplx_t sh, int64_t mcq2, vol_cplx_t *xt, int64_t *w);
-/* Per-PAM minima [axis][level] of one layer from xt, w and the a priori part of its cost table, unused levels saturated */
+/* Per-PAM minima [axis][level] of one layer from xt, w and its a priori costs, unused levels saturated */
 void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2][VOL_MAX_LEVELS],
                        int64_t min[2][VOL_MAX_LEVELS]);
 /* LLR bytes of one layer from its per-PAM minima, by the rule of vol_llr_layer */

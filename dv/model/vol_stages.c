@@ -301,10 +301,10 @@ int vol_chol(const vol_cplx_t g[VOL_MAX_LAYERS][VOL_MAX_LAYERS], int mode, int n
   }
 
   /* Share prefix rows */
-  if (mode == VOL_MODE_TRELLIS && nt == 3) {
+  if (mode != VOL_MODE_EXACT && nt == 3) {
     share_rows(&out->ord[1], &out->ord[0], 1);
   }
-  if (mode == VOL_MODE_TRELLIS && nt == 4) {
+  if (mode != VOL_MODE_EXACT && nt == 4) {
     share_rows(&out->ord[1], &out->ord[0], 2);
     share_rows(&out->ord[3], &out->ord[2], 2);
   }

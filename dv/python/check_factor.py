@@ -138,7 +138,12 @@ def unit_bound(report, seed, least_exp=5):
                     skipped += 1
                     continue
                 err = 0.0
+                # The second ordering of a pair takes its shared rows from the first, which come
+                # from another elimination order, so the bound holds for the first ordering only
+                shared = {3: (1,), 4: (1, 3)}.get(nt, ()) if mode != volmodel.MODE_EXACT else ()
                 for t in range(f["norders"]):
+                    if t in shared:
+                        continue
                     perm = f["layer"][t, :nt]
                     lm = f["l"][t, :nt, :nt]
                     a = g[np.ix_(perm, perm)]
@@ -165,9 +170,11 @@ def main():
     rng = np.random.default_rng(5)
     lib = volmodel.load()
 
-    # Measure the factor unit test's bound on the model
-    for seed in (1, 2, 3):
-        unit_bound(report, seed)
+    # Measure the factor unit test's bound on the model on its own, when asked
+    if "--bound" in sys.argv[1:]:
+        for seed in (1, 2, 3):
+            unit_bound(report, seed)
+        return report.finish()
 
     for mode, nt in MODES:
         for mod in (0, 3):

@@ -1,9 +1,11 @@
 // Volery-MIMO top-level testbench
 
-module tb;
-
+module tb
   import vol_pkg::*;
   import vol_tb_pkg::*;
+#(
+    parameter bit Layout = 1'b0
+);
 
 
   logic clk;
@@ -24,7 +26,9 @@ module tb;
   // Count cycles on the falling edge so that every rising-edge process sees one value
   always @(negedge clk) cycle++;
 
-  vol_top u_dut (
+  vol_top #(
+      .Cfg(Layout ? VolCfgLayout : VolCfgDefault)
+  ) u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .apb_req_i(apb_req),
@@ -1058,11 +1062,14 @@ module tb;
   // Throughput
   // ---------------------------------------------------------------------------
 
-  // Push a stream of one shape and return the cycles from the first push to the last interrupt
+  // Push a stream of one shape and return the cycles from the first push to the last interrupt,
+  // and from the first to the last job end
   task automatic run_stream(input int count, input int nt, input int nr, input int modulation,
                             input int density, input bit apriori, input int nsc, input int nsym,
-                            output longint unsigned total, output longint unsigned single);
+                            output longint unsigned total, output longint unsigned single,
+                            output longint unsigned steady);
     longint unsigned start;
+    int first_end;
     vol_tb_job jobs[$];
     for (int i = 0; i < count; i++) begin
       vol_tb_job job = new();
@@ -1073,6 +1080,7 @@ module tb;
       jobs.push_back(job);
     end
     start = 0;
+    first_end = status_done_cycle.size();
     apb_write(RegIrqStatus, 32'hF);
     foreach (jobs[i]) begin
       submit(jobs[i]);
@@ -1081,6 +1089,10 @@ module tb;
     wait_jobs();
     total  = hung ? 0 : irq_after_status - start;
     single = 0;
+    steady = 0;
+    if (!hung && count > 1) begin
+      steady = status_done_cycle[first_end+count-1] - status_done_cycle[first_end];
+    end
     check_pending();
     if (count > 0) single = 64'(jobs[0].cycles);
   endtask
@@ -1088,8 +1100,11 @@ module tb;
   task automatic test_throughput();
     longint unsigned total;
     longint unsigned single;
+    longint unsigned steady;
     real per_re;
     int res_nsym[3] = '{1, 2, 14};
+    int short_nsc[4] = '{48, 60, 96, 12};
+    int count = 16;
     group = "tb_throughput";
     $display("[%0d] throughput with a fixed 100-cycle memory latency", cycle);
     set_mem_fixed(100);
@@ -1097,26 +1112,53 @@ module tb;
     start_block();
 
     // Measure the use-case-1 stream
-    run_stream(16, 2, 4, 3, 1, 1, 48, 12, total, single);
+    run_stream(16, 2, 4, 3, 1, 1, 48, 12, total, single, steady);
     if (hung) return;
     per_re = real'(total) / real'(16 * 48 * 12);
-    $display("use case 1, 16 jobs back to back: %0d cycles, %.3f cycles/RE (target 4.5)", total,
-             per_re);
+    $display(
+        "make test, tb_throughput: use case 1, 16 jobs back to back: %0d cycles, %.3f cycles/RE (target 4.5)",
+        total, per_re);
     check(group, per_re <= 4.5, $sformatf("use case 1 stream takes %.3f cycles/RE", per_re));
 
     // Measure one job alone
-    run_stream(1, 2, 4, 3, 1, 1, 48, 12, total, single);
+    run_stream(1, 2, 4, 3, 1, 1, 48, 12, total, single, steady);
     if (hung) return;
-    $display("use case 1, one job alone: %0d cycles to the interrupt, %.3f cycles/RE, CYCLES %0d",
-             total, real'(total) / 576.0, single);
+    $display(
+        "make test, tb_throughput: use case 1, one job alone: %0d cycles to the interrupt, %.3f cycles/RE, CYCLES %0d",
+        total, real'(total) / 576.0, single);
 
     // Sweep symbols and density
     for (int d = 0; d < 3; d++) begin
       foreach (res_nsym[i]) begin
-        run_stream(4, 2, 4, 3, d, 1, 96, res_nsym[i], total, single);
+        run_stream(4, 2, 4, 3, d, 1, 96, res_nsym[i], total, single, steady);
         if (hung) return;
-        $display("2x4 256-QAM exact, NSC 96, NSYM %0d, one estimate per %0d: %.3f cycles/RE",
-                 res_nsym[i], 1 << d, real'(total) / real'(4 * 96 * res_nsym[i]));
+        $display(
+            "make test, tb_throughput: 2x4 256-QAM exact, NSC 96, NSYM %0d, one estimate per %0d: %.3f cycles/RE",
+            res_nsym[i], 1 << d, real'(total) / real'(4 * 96 * res_nsym[i]));
+      end
+    end
+
+    // Compare short streams between the first and the last job end, where the first job's head
+    // is left out, so the target of four cycles per RE holds exactly. Streams of NSC 12 are
+    // printed only, because two halves cannot hide their preparation.
+    for (int d = 0; d < 3; d++) begin
+      foreach (short_nsc[i]) begin
+        if (short_nsc[i] == 12 && d != 0) continue;
+        run_stream(count, 2, 4, 3, d, 1, short_nsc[i], 1, total, single, steady);
+        if (hung) return;
+        per_re = real'(steady) / real'((count - 1) * short_nsc[i]);
+        $display(
+            "make test, tb_throughput: 2x4 256-QAM exact, NSC %0d, NSYM 1, one estimate per %0d, %0d jobs: %.3f cycles/RE between the first and last job end (target %s)",
+            short_nsc[i], 1 << d, count, per_re, short_nsc[i] == 12 ? "none" : "4.00");
+        if (short_nsc[i] != 12) begin
+          check(group, steady <= 64'(4 * (count - 1) * short_nsc[i]), $sformatf(
+                "NSC %0d, one estimate per %0d: %0d cycles between the first and last job end, above %0d",
+                short_nsc[i],
+                1 << d,
+                steady,
+                4 * (count - 1) * short_nsc[i]
+                ));
+        end
       end
     end
   endtask
@@ -1637,9 +1679,8 @@ module tb;
     set_mem_fixed(100);
     reset_all();
     start_block();
-    run_stream(count, 2, 4, 3, 0, 1, 60, 1, total, single);
+    run_stream(count, 2, 4, 3, 0, 1, 60, 1, total, single, steady);
     if (hung) return;
-    steady = status_done_cycle[count-1] - status_done_cycle[0];
     $display("make test, +test=short_groups: %0d jobs in %0d cycles, %.3f cycles/RE", count, total,
              real'(total) / real'(count * 60));
     $display(
@@ -1865,6 +1906,9 @@ module tb;
     pending.delete();
   endtask
 
+  `include "dv/tb/tb_trellis.svh"
+  `include "dv/tb/tb_linear.svh"
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1914,6 +1958,13 @@ module tb;
     if (selected("short_groups")) test_short_groups();
     if (selected("status_error")) test_status_error();
     if (selected("same_cycle")) test_same_cycle();
+    if (selected("trellis")) test_trellis_random(job_count);
+    if (selected("trellis_shapes")) test_trellis_shapes();
+    if (selected("trellis_exhaustive")) test_trellis_exhaustive();
+    if (selected("trellis_recovery")) test_trellis_recovery();
+    if (selected("trellis_invariant")) test_trellis_invariant();
+    if (selected("trellis_throughput")) test_trellis_throughput();
+    if (selected("linear")) test_linear(job_count);
 
     group = "tb_bus_model";
     check(group, protocol_errors == 0, $sformatf(

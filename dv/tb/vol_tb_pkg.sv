@@ -56,6 +56,7 @@ package vol_tb_pkg;
     input int unsigned rd_err_mask
   );
   import "DPI-C" function real vol_expf_rd(input longint unsigned addr);
+  import "DPI-C" function void vol_dpi_set_exhaustive(input int on);
 
   // ---------------------------------------------------------------------------
   // Check bookkeeping
@@ -278,6 +279,8 @@ package vol_tb_pkg;
     int density;
     bit apriori;
     bit purge;
+    int u;
+    int p;
     int nsc;
     int nsym;
     int q;
@@ -329,6 +332,8 @@ package vol_tb_pkg;
       density = (shape >> 16) & 3;
       apriori = shape[20];
       purge = shape[21];
+      u = trellis & 'h1F;
+      p = (trellis >> 8) & 'h1F;
       nsc = size & 'hFFF;
       nsym = (size >> 16) & 'hF;
       q = 2 * (modulation + 1);
@@ -342,7 +347,47 @@ package vol_tb_pkg;
       decode();
     endfunction
 
+    // Switch the job to trellis mode
+    function void set_trellis(int u_value, int p_value, bit purge_value);
+      trellis = (u_value & 'h1F) | ((p_value & 'h1F) << 8);
+      shape   = (shape & ~32'h0020_3000) | 32'h0000_1000 | (int'(purge_value) << 21);
+      decode();
+    endfunction
+
+    // RE slot with the given number of metric lanes
+    function int slot(int lanes);
+      int steps[4][4] = '{'{1, 0, 0, 0}, '{2, 2, 0, 0}, '{2, 3, 3, 0}, '{2, 2, 4, 4}};
+      int m = 1 << q;
+      int slots = 1;
+      int passes = 0;
+      if (mode != 1 || nt < 1 || nt > 4) return 4;
+      for (int d = 0; d < nt; d++) begin
+        int padded = 1;
+        while (padded < slots) padded *= 2;
+        passes += steps[nt-1][d] * ((padded * m + lanes - 1) / lanes);
+        slots = (slots * m < u * p) ? slots * m : u * p;
+      end
+      return passes > 4 ? passes : 4;
+    endfunction
+
     function string describe();
+      if (mode == 1) begin
+        return $sformatf(
+            "tag %0d Nt %0d Nr %0d mod %0d trellis U %0d P %0d purge %0d density %0d apriori %0d NSC %0d NSYM %0d scale %0d",
+            tag,
+            nt,
+            nr,
+            modulation,
+            u,
+            p,
+            purge,
+            density,
+            apriori,
+            nsc,
+            nsym,
+            scale
+        );
+      end
       return $sformatf(
           "tag %0d Nt %0d Nr %0d mod %0d mode %0d density %0d apriori %0d NSC %0d NSYM %0d scale %0d",
           tag,
@@ -417,6 +462,7 @@ package vol_tb_pkg;
     vol_tb_rng rng;
     longint unsigned next_addr;
     int unsigned next_tag;
+    int lanes = 256;
 
     // Settings of fill, all off by default
     bit set_noise;  // take noise_power, channel_rms and the exponents below
@@ -476,6 +522,44 @@ package vol_tb_pkg;
       job.encode(nt_value, nr_value, rng.range(0, 3), 0, rng.range(0, 2), rng.chance(50), nsc_value,
                  nsym_value);
       job.scale = random_scale();
+      return job;
+    endfunction
+
+    function automatic int random_u(int modulation);
+      return 1 << rng.range(0, (2 * modulation + 2) < 4 ? 2 * modulation + 2 : 4);
+    endfunction
+
+    // Trellis job of a given search shape and a random rest
+    function automatic vol_tb_job trellis_job(int nt_value, int mod_value, int u_value, int p_value,
+                                              bit purge_value, int nsc_value, int nsym_value);
+      vol_tb_job job = new();
+      job.encode(nt_value, rng.range(nt_value < 2 ? 2 : nt_value, 4), mod_value, 1, rng.range(0, 2),
+                 rng.chance(50), nsc_value, nsym_value);
+      job.set_trellis(u_value, p_value, purge_value);
+      job.scale = random_scale();
+      return job;
+    endfunction
+
+    // Random trellis shape whose detection fits the cycle budget, so big slots get small jobs
+    function automatic vol_tb_job random_trellis(int max_cycles);
+      vol_tb_job job;
+      int nsc_choices[6] = '{12, 24, 48, 60, 96, 108};
+      int nsym_choices[3] = '{1, 2, 14};
+      int nt_value = rng.range(1, 4);
+      int mod_value = rng.range(0, 3);
+      int u_value = random_u(mod_value);
+      int p_value = rng.range(1, 16 / u_value);
+      job = trellis_job(nt_value, mod_value, u_value, p_value, rng.chance(50), 12, 1);
+      for (int tries = 0; tries < 20; tries++) begin
+        int nsc_value = nsc_choices[rng.range(0, 5)];
+        int nsym_value = nsym_choices[rng.range(0, 2)];
+        int cycles = nsc_value * nsym_value * job.slot(lanes);
+        if (cycles <= max_cycles && cycles - 16 * nsc_value * nsym_value * nt_value <= 4000) begin
+          job.size = (nsc_value & 'hFFF) | ((nsym_value & 'hF) << 16);
+          job.decode();
+          break;
+        end
+      end
       return job;
     endfunction
 

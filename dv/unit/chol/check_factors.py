@@ -28,7 +28,7 @@ ORDERS = {
     3: [(0, 1, 2), (0, 2, 1), (1, 2, 0)],
     4: [(0, 1, 2, 3), (0, 1, 3, 2), (2, 3, 0, 1), (2, 3, 1, 0)],
 }
-MODE_LINEAR = 2
+MODE_EXACT = 0
 G_MAX = 2**33 - 1
 
 
@@ -37,9 +37,14 @@ def lower_index(row, col):
 
 
 def orders(mode, nt):
-    if mode == MODE_LINEAR:
-        return [tuple(range(nt))]
     return ORDERS[nt]
+
+
+def shared(mode, nt):
+    """Orderings that take their first rows from the ordering before them."""
+    if mode == MODE_EXACT:
+        return ()
+    return {3: (1,), 4: (1, 3)}.get(nt, ())
 
 
 def parse(line):
@@ -116,6 +121,10 @@ def main():
             skipped += 1
             continue
         for t, layers in enumerate(orders(mode, nt)):
+            # A shared row comes from another elimination order, so the bound holds for the
+            # first ordering of a pair only
+            if t in shared(mode, nt):
+                continue
             perm = list(layers)
             a = g[np.ix_(perm, perm)]
             lmat = factor_matrix(facs[t], nt)

@@ -1,0 +1,2 @@
+-f rtl/vol.f
+dv/unit/trellis/tb_trellis.sv
