@@ -25,6 +25,8 @@ rtl/vol_chol_post.sv
 rtl/vol_chol.sv
 rtl/vol_chbuf.sv
 rtl/vol_mf_fifo.sv
+rtl/vol_mf_lin.sv
+rtl/vol_mf_thr.sv
 rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
 rtl/vol_llr_cost.sv

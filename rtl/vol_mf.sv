@@ -25,6 +25,7 @@ module vol_mf
   localparam int unsigned Steps = 2 * MaxLayers;
   // REs between acceptance and delivery. Twelve cover the pipeline at one RE
   // per 4 cycles, and two more keep the rate through short output stalls.
+  // The gain queue of vol_mf_lin has the same depth.
   localparam int unsigned Slots = 14;
   localparam int unsigned SlotW = $clog2(Slots + 1);
   localparam int unsigned OffW = 6;
@@ -39,23 +40,8 @@ module vol_mf
   localparam int unsigned ZHalfW = 13;
   localparam int unsigned ZPartW = ZHalfW + KappaW + 1;
   localparam int unsigned ZProdW = ZW + KappaW + 1;
-  localparam int unsigned AmpW = 5;
-  localparam int unsigned AmpProdW = LW + AmpW;
-  localparam int unsigned TermW = AmpProdW + 1;
-  localparam int unsigned PartSumW = TermW + 2;
-  localparam int unsigned RoundW = TermW + 2;
-  localparam int unsigned ResSumW = RoundW + 1;
-  localparam int unsigned SquareW = 2 * ResW;
-  localparam int unsigned QuadSumW = MetricW + 2;
+  // The label stage and this delay must match the eight stages of vol_mf_thr
   localparam int unsigned QuadStages = 7;
-  localparam int unsigned PivotOne = 256;
-  localparam int unsigned RecipW = IsqW;
-  localparam int unsigned GainW = IsqW + 8;
-  localparam int unsigned GainJoinW = PivotW + RecipW;
-  localparam int unsigned WeightJoinW = PivotW + Mcq2W;
-  localparam int unsigned GainLowW = 13;
-  localparam int unsigned XtPartW = ShatW + GainLowW + 1;
-  localparam int unsigned XtJoinW = ShatW + GainW + 1;
   // Stage of the label delay at which the unbiased estimate starts, so that
   // its three stages end at the join
   localparam int unsigned XtStart = QuadStages - 4;
@@ -93,12 +79,6 @@ module vol_mf
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
     logic [MaxLayers-1:0][MetricW-1:0] weight;
   } result_t;
-
-  // Gain and weight of every layer of a linear RE
-  typedef struct packed {
-    logic [MaxLayers-1:0][GainW-1:0]   gain;
-    logic [MaxLayers-1:0][MetricW-1:0] weight;
-  } lin_t;
 
   // ---------------------------------------------------------------------------
   // Constant tables
@@ -510,6 +490,18 @@ module vol_mf
     return LevelW'(level);
   endfunction
 
+  logic [MaxLayers-1:0][1:0][LevelW-1:0] near_level;
+
+  // Find the nearest level of every virtual depth
+  always_comb begin
+    for (int unsigned d = 0; d < MaxLayers; d++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        near_level[d][part] =
+            nearest_level(step_work[Steps].sh[d][part], step_work[Steps].modulation);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sol_valid_q <= 1'b0;
@@ -534,8 +526,7 @@ module vol_mf
         sol_q.c[d] <= step_work[Steps].c[2'(d+shift)];
         sol_q.shat[d] <= step_work[Steps].sh[2'(d+shift)];
         for (int unsigned part = 0; part < 2; part++) begin
-          axis_bits[part] = LevelBits[step_work[Steps].modulation][
-              nearest_level(step_work[Steps].sh[2'(d+shift)][part], step_work[Steps].modulation)];
+          axis_bits[part] = LevelBits[step_work[Steps].modulation][near_level[2'(d+shift)][part]];
         end
         for (int unsigned m = 0; m < 4; m++) begin
           if (2 * m < q) begin
@@ -551,159 +542,20 @@ module vol_mf
   // Quadratic part of the purge threshold, beside the label stage
   // ---------------------------------------------------------------------------
 
-  logic [MaxLayers-1:0] near_used_q;
-  logic signed [MaxLayers-1:0][1:0][AmpW-1:0] near_amp_q;
-  logic [OffW-1:0][1:0][LW-1:0] near_l_q;
-  logic [MaxLayers-1:0][LW-1:0] near_ld_q;
-  logic [MaxLayers-1:0][1:0][CW-1:0] near_c_q;
+  logic [MetricW-1:0] quad;
 
-  // Take the nearest amplitude of every depth
-  always_ff @(posedge clk_i) begin
-    int unsigned shift;
-    int levels;
-    shift  = MaxLayers - int'(step_work[Steps].nt);
-    levels = int'(levels_per_axis(step_work[Steps].modulation));
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      near_used_q[d] <= (d >= shift);
-      for (int unsigned part = 0; part < 2; part++) begin
-        int level;
-        level = int'(nearest_level(step_work[Steps].sh[d][part], step_work[Steps].modulation));
-        near_amp_q[d][part] <= AmpW'(2 * level - (levels - 1));
-      end
-    end
-    near_l_q  <= step_work[Steps].l;
-    near_ld_q <= step_work[Steps].ld;
-    near_c_q  <= step_work[Steps].c;
-  end
-
-  // Multiply the rows by the amplitudes, [re/im][term] of each complex product
-  typedef logic signed [AmpProdW-1:0] amp_prod_t;
-
-  amp_prod_t prod_off_q[OffW][2][2];
-  logic signed [MaxLayers-1:0][1:0][AmpProdW-1:0] prod_diag_q;
-  logic [MaxLayers-1:0] prod_used_q;
-  logic [MaxLayers-1:0][1:0][CW-1:0] prod_c_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned d = 1; d < MaxLayers; d++) begin
-      for (int unsigned j = 0; j < d; j++) begin
-        logic signed [  LW-1:0] l_re;
-        logic signed [  LW-1:0] l_im;
-        logic signed [AmpW-1:0] x_re;
-        logic signed [AmpW-1:0] x_im;
-        l_re = near_l_q[off_index(d, j)][0];
-        l_im = near_l_q[off_index(d, j)][1];
-        x_re = near_amp_q[j][0];
-        x_im = near_amp_q[j][1];
-        prod_off_q[off_index(d, j)][0][0] <= l_re * x_re;
-        prod_off_q[off_index(d, j)][0][1] <= l_im * x_im;
-        prod_off_q[off_index(d, j)][1][0] <= l_re * x_im;
-        prod_off_q[off_index(d, j)][1][1] <= l_im * x_re;
-      end
-    end
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        prod_diag_q[d][part] <= $signed(near_ld_q[d]) * $signed(near_amp_q[d][part]);
-      end
-    end
-    prod_used_q <= near_used_q;
-    prod_c_q <= near_c_q;
-  end
-
-  // Sum each complex product, and form l_dd x_d - c_d with the rounding half
-  logic signed [OffW-1:0][1:0][TermW-1:0] term_q;
-  logic signed [MaxLayers-1:0][1:0][RoundW-1:0] lead_q;
-  logic [MaxLayers-1:0] term_used_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned index = 0; index < OffW; index++) begin
-      term_q[index][0] <= TermW'(prod_off_q[index][0][0]) - TermW'(prod_off_q[index][0][1]);
-      term_q[index][1] <= TermW'(prod_off_q[index][1][0]) + TermW'(prod_off_q[index][1][1]);
-    end
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        lead_q[d][part] <= RoundW'($signed(prod_diag_q[d][part])) -
-            RoundW'($signed(prod_c_q[d][part])) + RoundW'(8);
-      end
-    end
-    term_used_q <= prod_used_q;
-  end
-
-  // Add the earlier depths into part_d and saturate it to S19.10
-  logic signed [MaxLayers-1:0][1:0][ProdW-1:0] partial_q;
-  logic signed [MaxLayers-1:0][1:0][RoundW-1:0] partial_lead_q;
-  logic [MaxLayers-1:0] partial_used_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        logic signed [PartSumW-1:0] sum;
-        sum = '0;
-        for (int unsigned j = 0; j < d; j++) begin
-          sum = sum + PartSumW'($signed(term_q[off_index(d, j)][part]));
-        end
-        partial_q[d][part] <= ProdW'(sat_signed(ScaleW'(sum), ProdW));
-      end
-    end
-    partial_lead_q <= lead_q;
-    partial_used_q <= term_used_q;
-  end
-
-  // Round the residual to S9.6 and saturate it
-  logic signed [MaxLayers-1:0][1:0][ResW-1:0] residual_q;
-  logic [MaxLayers-1:0] residual_used_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        logic signed [ResSumW-1:0] sum;
-        sum = ResSumW'($signed(partial_lead_q[d][part])) + ResSumW'($signed(partial_q[d][part]));
-        residual_q[d][part] <= ResW'(sat_signed(ScaleW'(sum >>> 4), ResW));
-      end
-    end
-    residual_used_q <= partial_used_q;
-  end
-
-  // Square each part
-  logic [MaxLayers-1:0][1:0][SquareW-1:0] square_q;
-  logic [MaxLayers-1:0] square_used_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        square_q[d][part] <= SquareW'($signed(residual_q[d][part]) * $signed(residual_q[d][part]));
-      end
-    end
-    square_used_q <= residual_used_q;
-  end
-
-  // Round each depth to U16.4 and saturate it
-  logic [MaxLayers-1:0][MetricW-1:0] depth_quad_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned d = 0; d < MaxLayers; d++) begin
-      logic [SquareW:0] sum;
-      sum = ((SquareW + 1)'(square_q[d][0]) + (SquareW + 1)'(square_q[d][1]) +
-             (SquareW + 1)'(128)) >> 8;
-      if (!square_used_q[d]) begin
-        depth_quad_q[d] <= '0;
-      end else if (sum > (SquareW + 1)'(MetricMax)) begin
-        depth_quad_q[d] <= MetricMax;
-      end else begin
-        depth_quad_q[d] <= MetricW'(sum);
-      end
-    end
-  end
-
-  // Add the depths
-  logic [MetricW-1:0] quad_q;
-
-  always_ff @(posedge clk_i) begin
-    logic [QuadSumW-1:0] sum;
-    sum = (QuadSumW'(depth_quad_q[0]) + QuadSumW'(depth_quad_q[1])) +
-        (QuadSumW'(depth_quad_q[2]) + QuadSumW'(depth_quad_q[3]));
-    quad_q <= (sum > QuadSumW'(MetricMax)) ? MetricMax : MetricW'(sum);
-  end
+  vol_mf_thr #(
+      .Cfg(Cfg)
+  ) u_thr (
+      .clk_i       (clk_i),
+      .nt_i        (step_work[Steps].nt),
+      .modulation_i(step_work[Steps].modulation),
+      .level_i     (near_level),
+      .l_i         (step_work[Steps].l),
+      .ld_i        (step_work[Steps].ld),
+      .c_i         (step_work[Steps].c),
+      .quad_o      (quad)
+  );
 
   // Hold the labels until the threshold part is ready
   typedef struct packed {
@@ -735,262 +587,32 @@ module vol_mf
   end
 
   // ---------------------------------------------------------------------------
-  // Linear gain and weight per layer, one layer per issue cycle
+  // Linear gains, and the unbiased estimate beside the label delay
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic [LayerW-1:0] layer;
-    logic last;
-    logic [PivotW-1:0] pivot;
-    logic [Mcq2W-1:0] mcq2;
-    logic [PivotW-1:0] g;
-  } gain_tag_t;
-
-  logic gain_start_q;
-  gain_tag_t gain_start_tag_q;
-  logic gain_isq_valid;
-  logic [IsqW-1:0] gain_y;
-  logic signed [IsqExpW-1:0] gain_k;
-  gain_tag_t gain_isq_tag;
-
-  // Form g = max(pi - 1, 2^-8) of the layer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_start_q <= 1'b0;
-    end else begin
-      gain_start_q <= issue && linear;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic [PivotW-1:0] pivot;
-    if (issue && linear) begin
-      pivot = re_i.entry.pivot[order_q];
-      gain_start_tag_q.layer <= LayerW'(order_q);
-      gain_start_tag_q.last <= last_order;
-      gain_start_tag_q.pivot <= pivot;
-      gain_start_tag_q.mcq2 <= re_i.gconst.mcq2;
-      gain_start_tag_q.g <= (pivot > PivotW'(PivotOne)) ? pivot - PivotW'(PivotOne) : PivotW'(1);
-    end
-  end
-
-  vol_isq #(
-      .Cfg  (Cfg),
-      .tag_t(gain_tag_t)
-  ) u_gain_isq (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(gain_start_q),
-      .x_i    (GW'(gain_start_tag_q.g)),
-      .frac_i (4'd8),
-      .tag_i  (gain_start_tag_q),
-      .valid_o(gain_isq_valid),
-      .y_o    (gain_y),
-      .k_o    (gain_k),
-      .tag_o  (gain_isq_tag)
-  );
-
-  // Square the root, and multiply g by m c_q^2 in halves
-  logic [3:0] gain_valid_q;
-  gain_tag_t [3:0] gain_tag_q;
-  logic signed [3:0][IsqExpW-1:0] gain_k_q;
-  logic [2*IsqW-1:0] recip_square_q;
-  logic [HalfW+Mcq2W-1:0] weight_lo_q;
-  logic [PivotW-HalfW+Mcq2W-1:0] weight_hi_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_valid_q <= '0;
-    end else begin
-      gain_valid_q <= {gain_valid_q[2:0], gain_isq_valid};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    gain_tag_q <= {gain_tag_q[2:0], gain_isq_tag};
-    gain_k_q <= {gain_k_q[2:0], gain_k};
-    recip_square_q <= gain_y * gain_y;
-    weight_lo_q <= gain_isq_tag.g[HalfW-1:0] * gain_isq_tag.mcq2;
-    weight_hi_q <= gain_isq_tag.g[PivotW-1:HalfW] * gain_isq_tag.mcq2;
-  end
-
-  // Round 1/g to U1.16 and join the weight halves
-  logic [RecipW-1:0] recip_q;
-  logic [WeightJoinW-1:0] weight_join_q;
-
-  always_ff @(posedge clk_i) begin
-    recip_q <= RecipW'((recip_square_q + (2 * IsqW)'(1 << 15)) >> 16);
-    weight_join_q <= (WeightJoinW'(weight_hi_q) << HalfW) + WeightJoinW'(weight_lo_q);
-  end
-
-  // Multiply pi by 1/g in halves, and round the weight to U16.4
-  logic [HalfW+RecipW-1:0] gain_lo_q;
-  logic [PivotW-HalfW+RecipW-1:0] gain_hi_q;
-  logic [1:0][MetricW-1:0] weight_q;
-
-  always_ff @(posedge clk_i) begin
-    logic [WeightJoinW-1:0] rounded;
-    gain_lo_q <= gain_tag_q[1].pivot[HalfW-1:0] * recip_q;
-    gain_hi_q <= gain_tag_q[1].pivot[PivotW-1:HalfW] * recip_q;
-    rounded = (weight_join_q + WeightJoinW'(1 << 19)) >> 20;
-    weight_q[0] <= (rounded > WeightJoinW'(MetricMax)) ? MetricMax : MetricW'(rounded);
-    weight_q[1] <= weight_q[0];
-  end
-
-  // Join the gain halves
-  logic [GainJoinW-1:0] gain_join_q;
-
-  always_ff @(posedge clk_i) begin
-    gain_join_q <= (GainJoinW'(gain_hi_q) << HalfW) + GainJoinW'(gain_lo_q);
-  end
-
-  // Round the gain pi / g to U9.16 by 2^(8 + 2k), which is never below one
-  logic gain_done_q;
-  logic [LayerW-1:0] gain_layer_q;
-  logic gain_last_q;
-  logic [GainW-1:0] gain_q;
-  logic [MetricW-1:0] gain_weight_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_done_q <= 1'b0;
-    end else begin
-      gain_done_q <= gain_valid_q[3];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    // The gain stays below 2^9, so the top bits of the rounded word are zero
-    // verilator lint_off UNUSEDSIGNAL
-    logic [GainJoinW-1:0] rounded;
-    // verilator lint_on UNUSEDSIGNAL
-    logic [4:0] shift;
-    shift   = 5'(8 + 2 * int'(gain_k_q[3]));
-    rounded = gain_join_q;
-    if (shift != '0) begin
-      rounded = (gain_join_q + (GainJoinW'(1) << (shift - 5'd1))) >> shift;
-    end
-    gain_q <= GainW'(rounded);
-    gain_layer_q <= gain_tag_q[3].layer;
-    gain_last_q <= gain_tag_q[3].last;
-    gain_weight_q <= weight_q[1];
-  end
-
-  // Collect the layers of the RE and queue them for the estimate
-  localparam int unsigned LinPtrW = $clog2(Slots);
-  localparam int unsigned LinCountW = $clog2(Slots + 1);
-
-  lin_t lin_asm_q;
-  lin_t lin_next;
-  logic lin_push;
   logic lin_read;
-  logic lin_use_q;
-  logic [LinPtrW-1:0] lin_write_q;
-  logic [LinPtrW-1:0] lin_read_q;
-  logic [LinCountW-1:0] lin_count_q;
-  logic [$bits(lin_t)-1:0] lin_rdata;
-  lin_t lin_head;
-
-  function automatic logic [LinPtrW-1:0] next_lin(logic [LinPtrW-1:0] ptr);
-    return (32'(ptr) == Slots - 1) ? '0 : ptr + 1'b1;
-  endfunction
-
-  always_comb begin
-    lin_next = lin_asm_q;
-    lin_next.gain[gain_layer_q] = gain_q;
-    lin_next.weight[gain_layer_q] = gain_weight_q;
-  end
-
-  assign lin_push = gain_done_q && gain_last_q;
-
-  always_ff @(posedge clk_i) begin
-    if (gain_done_q) begin
-      lin_asm_q <= lin_push ? '0 : lin_next;
-    end
-  end
+  logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
+  logic [MaxLayers-1:0][MetricW-1:0] xlin_weight;
 
   // Read the gains one stage ahead of their use, because linear REs can
   // reach the estimate in consecutive cycles
   assign lin_read = sol_delay_valid_q[XtStart-1] && sol_delay_q[XtStart-1].linear;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lin_write_q <= '0;
-      lin_read_q  <= '0;
-      lin_count_q <= '0;
-      lin_use_q   <= 1'b0;
-    end else begin
-      if (lin_push) begin
-        lin_write_q <= next_lin(lin_write_q);
-      end
-      if (lin_read) begin
-        lin_read_q <= next_lin(lin_read_q);
-      end
-      lin_count_q <= lin_count_q + LinCountW'(lin_push) - LinCountW'(lin_read);
-      lin_use_q   <= lin_read;
-    end
-  end
-
-  vol_ram_1r1w #(
-      .Width($bits(lin_t)),
-      .Depth(Slots)
-  ) u_lin_ram (
-      .clk_i  (clk_i),
-      .we_i   (lin_push),
-      .waddr_i(lin_write_q),
-      .wdata_i(lin_next),
-      .re_i   (lin_read),
-      .raddr_i(lin_read_q),
-      .rdata_o(lin_rdata)
+  vol_mf_lin #(
+      .Cfg(Cfg)
+  ) u_lin (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .layer_valid_i(issue && linear),
+      .layer_i      (LayerW'(order_q)),
+      .layer_last_i (last_order),
+      .pivot_i      (re_i.entry.pivot[order_q]),
+      .mcq2_i       (re_i.gconst.mcq2),
+      .read_i       (lin_read),
+      .shat_i       (sol_delay_q[XtStart].sol.shat),
+      .xlin_o       (xlin),
+      .weight_o     (xlin_weight)
   );
-
-  assign lin_head = lin_t'(lin_rdata);
-
-  // ---------------------------------------------------------------------------
-  // Unbiased estimate beside the label delay
-  // ---------------------------------------------------------------------------
-
-  logic signed [MaxLayers-1:0][1:0][1:0][XtPartW-1:0] xt_part_q;  // [layer][re/im][hi/lo]
-  logic [MaxLayers-1:0][MetricW-1:0] xt_weight_q[3];
-  logic signed [MaxLayers-1:0][1:0][XtJoinW-1:0] xt_join_q;
-  logic signed [MaxLayers-1:0][1:0][ShatW-1:0] xt_q;
-
-  // Multiply sh by the gain in halves
-  always_ff @(posedge clk_i) begin
-    xt_weight_q[0] <= lin_use_q ? lin_head.weight : '0;
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      logic [GainW-1:0] gain;
-      gain = lin_use_q ? lin_head.gain[layer] : '0;
-      for (int unsigned part = 0; part < 2; part++) begin
-        logic signed [ShatW-1:0] estimate;
-        estimate = sol_delay_q[XtStart].sol.shat[layer][part];
-        xt_part_q[layer][part][1] <= XtPartW'(estimate * $signed({1'b0, gain[GainW-1:GainLowW]}));
-        xt_part_q[layer][part][0] <= XtPartW'(estimate * $signed({1'b0, gain[GainLowW-1:0]}));
-      end
-    end
-  end
-
-  // Join the halves with the rounding half
-  always_ff @(posedge clk_i) begin
-    xt_weight_q[1] <= xt_weight_q[0];
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        xt_join_q[layer][part] <= (XtJoinW'($signed(xt_part_q[layer][part][1])) <<< GainLowW) +
-            XtJoinW'($signed(xt_part_q[layer][part][0])) + XtJoinW'(1 << 15);
-      end
-    end
-  end
-
-  // Round to S6.10 and saturate
-  always_ff @(posedge clk_i) begin
-    xt_weight_q[2] <= xt_weight_q[1];
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        xt_q[layer][part] <=
-            ShatW'(sat_signed(ScaleW'($signed(xt_join_q[layer][part]) >>> 16), ShatW));
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Collect the orderings of an RE and queue it
@@ -1016,9 +638,9 @@ module vol_mf
   always_comb begin
     result_next = (join_item.order == '0) ? '0 : result_q;
     result_next.sol[join_item.order] = join_item.sol;
-    result_next.quad[join_item.order] = quad_q;
-    result_next.xlin = join_item.linear ? xt_q : '0;
-    result_next.weight = join_item.linear ? xt_weight_q[2] : '0;
+    result_next.quad[join_item.order] = quad;
+    result_next.xlin = join_item.linear ? xlin : '0;
+    result_next.weight = join_item.linear ? xlin_weight : '0;
   end
 
   assign result_push = join_valid && join_item.last;
@@ -1121,20 +743,10 @@ module vol_mf
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid[Steps] |-> ##(QuadStages + 1) join_valid)
   else $error("vol_mf: threshold part out of step with its labels");
 
-  // Gains reach the estimate before their RE, and never overflow their queue
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_read |-> lin_count_q != '0)
-  else $error("vol_mf: linear gains late for their RE");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_push |-> 32'(lin_count_q) < Slots)
-  else $error("vol_mf: linear gain queue overflow");
-
   // Only the first ordering of a linear RE is substituted
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid[0] && step_work[0].linear |->
                    step_work[0].order == '0 && step_work[0].last)
   else $error("vol_mf: linear RE substituted with a later ordering");
-
-  // The gain pipeline runs in step with its root
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gain_start_q |-> ##5 gain_isq_valid)
-  else $error("vol_mf: gain root out of step");
 
   // Supported layer counts
   assert property (@(posedge clk_i) disable iff (!rst_ni)
