@@ -27,14 +27,20 @@ module vol_llr_lin
 );
 
   localparam int unsigned Stages = 5;
+  localparam int unsigned MetricShift = 28;
   localparam int unsigned SquareW = 2 * ShatW;
   localparam int unsigned SquareLowW = 16;
-  localparam int unsigned SlopeW = MetricW + ShatW;
+  localparam int unsigned WeightLowW = 16;
+  localparam int unsigned PartW = SquareLowW + WeightLowW;
+  localparam int unsigned SlopePartW = WeightLowW + ShatW + 1;
+  localparam int unsigned SlopeW = LinWeightW + ShatW;
   localparam int unsigned MultW = SlopeW + 4;
-  localparam int unsigned ConstW = MetricW + SquareW + 1;
+  localparam int unsigned ConstW = SquareW + LinWeightW;
   localparam int unsigned LevelSumW = ConstW + 2;
-  localparam int unsigned MetricSumW = LevelSumW - 20 + 2;
-  localparam int unsigned WeightMultW = MetricW + 8;
+  localparam int unsigned LevelTermW = LevelSumW - MetricShift;
+  localparam int unsigned MetricSumW = LevelTermW + 2;
+  localparam int unsigned AmpWeightW = LinWeightW + 8;
+  localparam int unsigned AmpLowW = 8;
   localparam int unsigned Amps = MaxLevels / 2;
   localparam int unsigned FlightW = $clog2(Stages + 2);
   localparam int unsigned ReFlightW = $clog2(LaneReInFlight + 1);
@@ -44,7 +50,7 @@ module vol_llr_lin
     vol_llr_ctx_t ctx;
     vol_mod_e modulation;
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
-    logic [MaxLayers-1:0][MetricW-1:0] weight;
+    logic [MaxLayers-1:0][LinWeightW-1:0] weight;
     vol_cost_tab_t prior;
   } held_t;
 
@@ -141,9 +147,10 @@ module vol_llr_lin
   // Layer terms
   // ---------------------------------------------------------------------------
 
-  // The metric of level j is split as w xt^2 + 2^19 - 2^11 a_j w xt, rounded
-  // by 2^20, plus a_j^2 w. The last term is a multiple of 2^20 in the
-  // product, so the sum equals rnd(w (xt - 1024 a_j)^2, 20) exactly.
+  // The metric of level j is w xt^2 - 2^11 a_j w xt + 2^20 a_j^2 w. The last
+  // term is split at bit 28: its low byte joins the rounding half ahead of the
+  // shift and the rest is added after it, so the sum equals
+  // rnd(w (xt - 1024 a_j)^2, 28) exactly.
   logic  [Stages-1:0] valid_q;
   side_t [Stages-1:0] side_q;
 
@@ -172,88 +179,116 @@ module vol_llr_lin
     end
   end
 
-  // Stage 1: square the estimate and form w xt
+  // Stage 1: square the estimate and form w xt in halves
   logic [1:0][SquareW-1:0] square_q;
-  logic signed [1:0][SlopeW-1:0] slope_q;
-  logic [MetricW-1:0] weight_q;
+  logic signed [1:0][1:0][SlopePartW-1:0] slope_part_q;  // [axis][hi/lo]
+  logic [LinWeightW-1:0] weight_q;
 
   always_ff @(posedge clk_i) begin
-    logic [MetricW-1:0] weight;
+    logic [LinWeightW-1:0] weight;
+    logic signed [LinWeightW-WeightLowW:0] weight_high;
+    logic signed [WeightLowW:0] weight_low;
     if (issue) begin
       weight = re_q.weight[layer_q];
+      weight_high = {1'b0, weight[LinWeightW-1:WeightLowW]};
+      weight_low = {1'b0, weight[WeightLowW-1:0]};
       weight_q <= weight;
       for (int unsigned axis = 0; axis < 2; axis++) begin
         logic signed [ShatW-1:0] estimate;
         estimate = re_q.xlin[layer_q][axis];
         square_q[axis] <= SquareW'(estimate * estimate);
-        slope_q[axis]  <= SlopeW'($signed({1'b0, weight}) * estimate);
+        slope_part_q[axis][1] <= SlopePartW'(weight_high * estimate);
+        slope_part_q[axis][0] <= SlopePartW'(weight_low * estimate);
       end
     end
   end
 
-  // Stage 2: multiply the square by w in halves, and form the a_j^2 w
-  logic [1:0][1:0][SquareW-SquareLowW+MetricW-1:0] const_part_q;  // [axis][hi/lo]
-  logic signed [1:0][SlopeW-1:0] slope2_q;
-  logic [Amps-1:0][WeightMultW-1:0] amp_weight_q;
+  // Stage 2: multiply the square by w in quarters, join w xt, and form a_j^2 w
+  logic [1:0][1:0][1:0][PartW-1:0] const_part_q;  // [axis][square hi/lo][weight hi/lo]
+  logic signed [1:0][SlopeW-1:0] slope_q;
+  logic [Amps-1:0][AmpWeightW-1:0] amp_weight_q;
 
   always_ff @(posedge clk_i) begin
+    logic [SquareW-SquareLowW-1:0] square_high;
+    logic [SquareLowW-1:0] square_low;
+    logic [LinWeightW-WeightLowW-1:0] weight_high;
+    logic [WeightLowW-1:0] weight_low;
     if (valid_q[0]) begin
+      weight_high = weight_q[LinWeightW-1:WeightLowW];
+      weight_low  = weight_q[WeightLowW-1:0];
       for (int unsigned axis = 0; axis < 2; axis++) begin
-        const_part_q[axis][1] <= square_q[axis][SquareW-1:SquareLowW] * weight_q;
-        const_part_q[axis][0] <= square_q[axis][SquareLowW-1:0] * weight_q;
+        square_high = square_q[axis][SquareW-1:SquareLowW];
+        square_low  = square_q[axis][SquareLowW-1:0];
+        const_part_q[axis][1][1] <= PartW'(square_high * weight_high);
+        const_part_q[axis][1][0] <= PartW'(square_high * weight_low);
+        const_part_q[axis][0][1] <= PartW'(square_low * weight_high);
+        const_part_q[axis][0][0] <= PartW'(square_low * weight_low);
+        slope_q[axis] <= (SlopeW'($signed(
+            slope_part_q[axis][1]
+        )) <<< WeightLowW) + SlopeW'($signed(
+            slope_part_q[axis][0]
+        ));
       end
-      slope2_q <= slope_q;
       for (int unsigned index = 0; index < Amps; index++) begin
-        amp_weight_q[index] <= WeightMultW'(weight_q) * WeightMultW'((2 * index + 1) ** 2);
+        amp_weight_q[index] <= AmpWeightW'(weight_q) * AmpWeightW'((2 * index + 1) ** 2);
       end
     end
   end
 
-  // Stage 3: join the constant term with the rounding half, and form the
-  // odd multiples of w xt
+  // Stage 3: join the square term, form the odd multiples of w xt, and split
+  // a_j^2 w at its low byte
   logic [1:0][ConstW-1:0] const_q;
   logic signed [1:0][Amps-1:0][MultW-1:0] mult_q;
-  logic [Amps-1:0][WeightMultW-1:0] amp_weight3_q;
+  logic [Amps-1:0][AmpLowW:0] amp_round_q;
+  logic [Amps-1:0][AmpWeightW-AmpLowW-1:0] amp_high_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       for (int unsigned axis = 0; axis < 2; axis++) begin
-        const_q[axis] <= (ConstW'(const_part_q[axis][1]) << SquareLowW) +
-            ConstW'(const_part_q[axis][0]) + ConstW'(1 << 19);
+        // Concatenate the high and low quarters, because they never overlap
+        const_q[axis] <= ConstW'({const_part_q[axis][1][1], const_part_q[axis][0][0]}) +
+            (ConstW'(const_part_q[axis][1][0]) << SquareLowW) +
+            (ConstW'(const_part_q[axis][0][1]) << WeightLowW);
         for (int unsigned index = 0; index < Amps; index++) begin
-          mult_q[axis][index] <= MultW'($signed(slope2_q[axis])) * $signed(MultW'(2 * index + 1));
+          mult_q[axis][index] <= MultW'($signed(slope_q[axis])) * $signed(MultW'(2 * index + 1));
         end
       end
-      amp_weight3_q <= amp_weight_q;
+      for (int unsigned index = 0; index < Amps; index++) begin
+        amp_round_q[index] <= (AmpLowW + 1)'(amp_weight_q[index][AmpLowW-1:0]) +
+            (AmpLowW + 1)'(1 << (AmpLowW - 1));
+        amp_high_q[index] <= amp_weight_q[index][AmpWeightW-1:AmpLowW];
+      end
     end
   end
 
-  // Stage 4: subtract the slope term of every level and round by 2^20
-  logic signed [1:0][MaxLevels-1:0][LevelSumW-20-1:0] level_q;
-  logic [MaxLevels-1:0][WeightMultW-1:0] level_weight_q;
+  // Stage 4: subtract the slope term of every level and round by 2^28
+  logic signed [1:0][MaxLevels-1:0][LevelTermW-1:0] level_q;
+  logic [MaxLevels-1:0][AmpWeightW-AmpLowW-1:0] level_weight_q;
 
   always_ff @(posedge clk_i) begin
     logic signed [LevelSumW-1:0] sum;
     logic signed [MultW-1:0] slope_term;
+    logic [LevelSumW-1:0] round_term;
     logic [2:0] index;
     if (valid_q[2]) begin
       for (int unsigned j = 0; j < MaxLevels; j++) begin
         index = AmpIndex[side_q[2].modulation][j];
-        level_weight_q[j] <= amp_weight3_q[index];
+        level_weight_q[j] <= amp_high_q[index];
+        round_term = LevelSumW'(amp_round_q[index]) << (MetricShift - AmpLowW);
         for (int unsigned axis = 0; axis < 2; axis++) begin
           slope_term = mult_q[axis][index];
           if (32'(j) < 32'(levels_per_axis(side_q[2].modulation)) / 2) begin
-            sum = LevelSumW'(const_q[axis]) + (LevelSumW'(slope_term) <<< 11);
+            sum = LevelSumW'(const_q[axis]) + (LevelSumW'(slope_term) <<< 11) + round_term;
           end else begin
-            sum = LevelSumW'(const_q[axis]) - (LevelSumW'(slope_term) <<< 11);
+            sum = LevelSumW'(const_q[axis]) - (LevelSumW'(slope_term) <<< 11) + round_term;
           end
-          level_q[axis][j] <= (LevelSumW - 20)'(sum >>> 20);
+          level_q[axis][j] <= LevelTermW'(sum >>> MetricShift);
         end
       end
     end
   end
 
-  // Stage 5: add a_j^2 w and the prior, and saturate
+  // Stage 5: add the rest of a_j^2 w and the prior, and saturate
   logic out_valid_q;
   lin_t out_q;
 

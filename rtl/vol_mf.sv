@@ -77,7 +77,7 @@ module vol_mf
     vol_order_sol_t [MaxOrders-1:0] sol;
     logic [MaxOrders-1:0][MetricW-1:0] quad;
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
-    logic [MaxLayers-1:0][MetricW-1:0] weight;
+    logic [MaxLayers-1:0][LinWeightW-1:0] weight;
   } result_t;
 
   // ---------------------------------------------------------------------------
@@ -592,7 +592,7 @@ module vol_mf
 
   logic lin_read;
   logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
-  logic [MaxLayers-1:0][MetricW-1:0] xlin_weight;
+  logic [MaxLayers-1:0][LinWeightW-1:0] xlin_weight;
 
   // Read the gains one stage ahead of their use, because linear REs can
   // reach the estimate in consecutive cycles

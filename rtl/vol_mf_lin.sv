@@ -18,7 +18,7 @@ module vol_mf_lin
     input logic read_i,
     input logic [MaxLayers-1:0][1:0][ShatW-1:0] shat_i,
     output logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin_o,
-    output logic [MaxLayers-1:0][MetricW-1:0] weight_o
+    output logic [MaxLayers-1:0][LinWeightW-1:0] weight_o
 );
 
   // The queue holds one entry per RE slot of vol_mf, which bounds the linear
@@ -35,11 +35,12 @@ module vol_mf_lin
   localparam int unsigned GainLowW = 13;
   localparam int unsigned XtPartW = ShatW + GainLowW + 1;
   localparam int unsigned XtJoinW = ShatW + GainW + 1;
+  localparam logic [LinWeightW-1:0] LinWeightMax = '1;
 
   // Gain and weight of every layer of a linear RE
   typedef struct packed {
-    logic [MaxLayers-1:0][GainW-1:0]   gain;
-    logic [MaxLayers-1:0][MetricW-1:0] weight;
+    logic [MaxLayers-1:0][GainW-1:0] gain;
+    logic [MaxLayers-1:0][LinWeightW-1:0] weight;
   } lin_t;
 
   typedef struct packed {
@@ -143,17 +144,17 @@ module vol_mf_lin
     weight_join_q <= (WeightJoinW'(weight_hi_q) << HalfW) + WeightJoinW'(weight_lo_q);
   end
 
-  // Multiply pi by 1/g in halves, and round the weight to U16.4
+  // Multiply pi by 1/g in halves, and round the weight to U12.12
   logic [HalfW+RecipW-1:0] gain_lo_q;
   logic [PivotW-HalfW+RecipW-1:0] gain_hi_q;
-  logic [1:0][MetricW-1:0] weight_q;
+  logic [1:0][LinWeightW-1:0] weight_q;
 
   always_ff @(posedge clk_i) begin
     logic [WeightJoinW-1:0] rounded;
     gain_lo_q <= gain_tag_q[1].pivot[HalfW-1:0] * recip_q;
     gain_hi_q <= gain_tag_q[1].pivot[PivotW-1:HalfW] * recip_q;
-    rounded = (weight_join_q + WeightJoinW'(1 << 19)) >> 20;
-    weight_q[0] <= (rounded > WeightJoinW'(MetricMax)) ? MetricMax : MetricW'(rounded);
+    rounded = (weight_join_q + WeightJoinW'(1 << 11)) >> 12;
+    weight_q[0] <= (rounded > WeightJoinW'(LinWeightMax)) ? LinWeightMax : LinWeightW'(rounded);
     weight_q[1] <= weight_q[0];
   end
 
@@ -169,7 +170,7 @@ module vol_mf_lin
   logic [LayerW-1:0] gain_layer_q;
   logic gain_last_q;
   logic [GainW-1:0] gain_q;
-  logic [MetricW-1:0] gain_weight_q;
+  logic [LinWeightW-1:0] gain_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +269,7 @@ module vol_mf_lin
   // ---------------------------------------------------------------------------
 
   logic signed [MaxLayers-1:0][1:0][1:0][XtPartW-1:0] xt_part_q;  // [layer][re/im][hi/lo]
-  logic [MaxLayers-1:0][MetricW-1:0] xt_weight_q[3];
+  logic [MaxLayers-1:0][LinWeightW-1:0] xt_weight_q[3];
   logic signed [MaxLayers-1:0][1:0][XtJoinW-1:0] xt_join_q;
   logic signed [MaxLayers-1:0][1:0][ShatW-1:0] xt_q;
 

@@ -113,6 +113,7 @@ package vol_pkg;
   localparam int unsigned ResFrac = 6;
   localparam int unsigned MetricW = 20;  // U16.4 metric and cost
   localparam int unsigned MetricFrac = 4;
+  localparam int unsigned LinWeightW = 24;  // U12.12 linear-mode weight
   localparam logic [MetricW-1:0] MetricMax = '1;
 
   localparam int unsigned IsqW = 17;  // U1.16 inverse square root mantissa
@@ -663,7 +664,7 @@ package vol_pkg;
     vol_order_sol_t [MaxOrders-1:0] sol;
     logic [MaxOrders-1:0][MetricW-1:0] quad;  // quadratic part of the purge threshold, by ordering
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;  // linear mode estimate, by layer
-    logic [MaxLayers-1:0][MetricW-1:0] gamma;  // linear mode weight m c_q^2 gamma, by layer, U16.4
+    logic [MaxLayers-1:0][LinWeightW-1:0] gamma;  // linear mode weight m c_q^2 gamma, by layer, U12.12
   } vol_re_sol_t;
 
   // Per-RE cost tables by layer, axis and level
