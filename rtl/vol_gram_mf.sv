@@ -20,7 +20,12 @@ module vol_gram_mf
 
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned LowW = 11;
+  localparam int unsigned PartLowW = LowW + 1 + SampleW;
+  localparam int unsigned HighW = HsW - LowW;
+  localparam int unsigned PartHighW = HighW + SampleW;
   localparam int unsigned MfProdW = HsW + SampleW;
+  localparam int unsigned AntSumW = MfProdW + 1;
   localparam int unsigned SumW = MfProdW + 3;
   localparam int unsigned ShiftedW = SumW + 7;
 
@@ -31,7 +36,7 @@ module vol_gram_mf
     logic signed [N0ExpW:0] shift;
     logic signed [ShiftedW-1:0] wide;
     logic signed [ShiftedW-1:0] limit;
-    shift = $signed({exponent[N0ExpW-1], exponent}) - 3;
+    shift = $signed({exponent[N0ExpW-1], exponent});
     wide  = ShiftedW'(value);
     if (shift > 0) begin
       wide = (wide + (ShiftedW'(1) <<< (shift - 1))) >>> shift;
@@ -45,6 +50,42 @@ module vol_gram_mf
       return {1'b1, {(BW - 1) {1'b0}}};
     end
     return BW'(wide);
+  endfunction
+
+  // Multiply y by the low and high parts of Hs
+  function automatic logic signed [PartLowW-1:0] low_product(logic [LowW-1:0] hs,
+                                                             logic [SampleW-1:0] y);
+    return PartLowW'($signed({1'b0, hs}) * $signed(y));
+  endfunction
+
+  function automatic logic signed [PartHighW-1:0] high_product(logic [HighW-1:0] hs,
+                                                               logic [SampleW-1:0] y);
+    return PartHighW'($signed(hs) * $signed(y));
+  endfunction
+
+  // Join the partial products of two terms, the second added or subtracted
+  function automatic logic signed [AntSumW-1:0] join_terms(
+      logic [PartHighW-1:0] high_first, logic [PartLowW-1:0] low_first,
+      logic [PartHighW-1:0] high_second, logic [PartLowW-1:0] low_second, logic subtract);
+    logic signed [AntSumW-1:0] high;
+    logic signed [AntSumW-1:0] low;
+    if (subtract) begin
+      high = AntSumW'($signed(high_first)) - AntSumW'($signed(high_second));
+      low  = AntSumW'($signed(low_first)) - AntSumW'($signed(low_second));
+    end else begin
+      high = AntSumW'($signed(high_first)) + AntSumW'($signed(high_second));
+      low  = AntSumW'($signed(low_first)) + AntSumW'($signed(low_second));
+    end
+    return (high <<< LowW) + low;
+  endfunction
+
+  // Add the antennas as two pairs
+  function automatic logic signed [SumW-1:0] add_antennas(logic [MaxAnt-1:0][AntSumW-1:0] value);
+    logic signed [SumW-1:0] first;
+    logic signed [SumW-1:0] second;
+    first  = SumW'($signed(value[0])) + SumW'($signed(value[1]));
+    second = SumW'($signed(value[2])) + SumW'($signed(value[3]));
+    return first + second;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -107,12 +148,14 @@ module vol_gram_mf
     end
   end
 
-  // Multiply conj(Hs) by y
+  // Multiply conj(Hs) by y. Hs is split at bit 11, so no multiplier is wider
+  // than 12 x 16 at the slow corner.
   logic mul_valid_q;
   logic [SlotW-1:0] mul_slot_q;
   logic [LayerW-1:0] mul_layer_q;
   logic signed [N0ExpW-1:0] mul_exp_q;
-  logic signed [MaxAnt-1:0][3:0][MfProdW-1:0] mul_prod_q;
+  logic signed [MaxAnt-1:0][3:0][PartLowW-1:0] mul_low_q;
+  logic signed [MaxAnt-1:0][3:0][PartHighW-1:0] mul_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,20 +171,56 @@ module vol_gram_mf
       mul_layer_q <= layer;
       mul_exp_q   <= cur.gconst.n0_e;
       for (int r = 0; r < MaxAnt; r++) begin
-        logic signed [HsW-1:0] hs_i;
-        logic signed [HsW-1:0] hs_q;
-        logic signed [SampleW-1:0] y_i;
-        logic signed [SampleW-1:0] y_q;
+        logic [HsW-1:0] hs_i;
+        logic [HsW-1:0] hs_q;
+        logic [SampleW-1:0] y_i;
+        logic [SampleW-1:0] y_q;
         logic active;
         active = (r < int'(cur.re.tok.job.nr)) && (int'(layer) < int'(cur.re.tok.job.nt));
-        hs_i = active ? $signed(cur.entry.hs[r][layer][0]) : '0;
-        hs_q = active ? $signed(cur.entry.hs[r][layer][1]) : '0;
-        y_i = $signed(cur.re.y[r][0]);
-        y_q = $signed(cur.re.y[r][1]);
-        mul_prod_q[r][0] <= hs_i * y_i;
-        mul_prod_q[r][1] <= hs_q * y_q;
-        mul_prod_q[r][2] <= hs_i * y_q;
-        mul_prod_q[r][3] <= hs_q * y_i;
+        hs_i = active ? cur.entry.hs[r][layer][0] : '0;
+        hs_q = active ? cur.entry.hs[r][layer][1] : '0;
+        y_i = cur.re.y[r][0];
+        y_q = cur.re.y[r][1];
+        mul_low_q[r][0]  <= low_product(hs_i[LowW-1:0], y_i);
+        mul_high_q[r][0] <= high_product(hs_i[HsW-1:LowW], y_i);
+        mul_low_q[r][1]  <= low_product(hs_q[LowW-1:0], y_q);
+        mul_high_q[r][1] <= high_product(hs_q[HsW-1:LowW], y_q);
+        mul_low_q[r][2]  <= low_product(hs_i[LowW-1:0], y_q);
+        mul_high_q[r][2] <= high_product(hs_i[HsW-1:LowW], y_q);
+        mul_low_q[r][3]  <= low_product(hs_q[LowW-1:0], y_i);
+        mul_high_q[r][3] <= high_product(hs_q[HsW-1:LowW], y_i);
+      end
+    end
+  end
+
+  // Sum per antenna
+  logic ant_valid_q;
+  logic [SlotW-1:0] ant_slot_q;
+  logic [LayerW-1:0] ant_layer_q;
+  logic signed [N0ExpW-1:0] ant_exp_q;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] ant_re_q;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] ant_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ant_valid_q <= 1'b0;
+    end else begin
+      ant_valid_q <= mul_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid_q) begin
+      ant_slot_q  <= mul_slot_q;
+      ant_layer_q <= mul_layer_q;
+      ant_exp_q   <= mul_exp_q;
+      for (int r = 0; r < MaxAnt; r++) begin
+        ant_re_q[r] <= join_terms(
+            mul_high_q[r][0], mul_low_q[r][0], mul_high_q[r][1], mul_low_q[r][1], 1'b0
+        );
+        ant_im_q[r] <= join_terms(
+            mul_high_q[r][2], mul_low_q[r][2], mul_high_q[r][3], mul_low_q[r][3], 1'b1
+        );
       end
     end
   end
@@ -158,25 +237,17 @@ module vol_gram_mf
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
     end else begin
-      sum_valid_q <= mul_valid_q;
+      sum_valid_q <= ant_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mul_valid_q) begin
-      logic signed [SumW-1:0] acc_re;
-      logic signed [SumW-1:0] acc_im;
-      acc_re = '0;
-      acc_im = '0;
-      for (int r = 0; r < MaxAnt; r++) begin
-        acc_re = acc_re + SumW'($signed(mul_prod_q[r][0])) + SumW'($signed(mul_prod_q[r][1]));
-        acc_im = acc_im + SumW'($signed(mul_prod_q[r][2])) - SumW'($signed(mul_prod_q[r][3]));
-      end
-      sum_slot_q  <= mul_slot_q;
-      sum_layer_q <= mul_layer_q;
-      sum_exp_q   <= mul_exp_q;
-      sum_re_q    <= acc_re;
-      sum_im_q    <= acc_im;
+    if (ant_valid_q) begin
+      sum_slot_q <= ant_slot_q;
+      sum_layer_q <= ant_layer_q;
+      sum_exp_q <= ant_exp_q;
+      sum_re_q <= add_antennas(ant_re_q);
+      sum_im_q <= add_antennas(ant_im_q);
     end
   end
 

@@ -30,11 +30,19 @@ module vol_gram_prep
   localparam int unsigned CqW = 16;
   localparam int unsigned ScaleProdW = SampleW + CqW + 1;
   localparam int unsigned ShiftW = 5;
+  localparam int unsigned PairShift = 2 * HsFrac - GFrac;
+  localparam int unsigned LowW = 11;
+  localparam int unsigned HighW = HsW - LowW;
+  localparam int unsigned PartLowW = HsW + LowW + 1;
+  localparam int unsigned PartHighW = HsW + HighW;
   localparam int unsigned PairProdW = 2 * HsW;
+  localparam int unsigned AntSumW = PairProdW + 1;
   localparam int unsigned PairSumW = PairProdW + 3;
+  localparam longint AntSumMin = (longint'(1) <<< (HsW - 1)) - (longint'(1) <<< (2 * HsW - 1));
+  localparam longint GramSumMin = longint'(MaxAnt) * AntSumMin;
   localparam int unsigned SlotCntW = 4;
   localparam int unsigned PairIdxW = 4;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 8;
   localparam int unsigned OutPtrW = $clog2(OutDepth);
   localparam int unsigned SlotShort = 4;
   localparam int unsigned SlotLong = 12;
@@ -108,8 +116,8 @@ module vol_gram_prep
                                                       logic [GW-1:0] load);
     logic signed [PairSumW:0] rounded;
     logic signed [PairSumW:0] limit;
-    rounded = (($signed({value[PairSumW-1], value}) + 8) >>> 4) +
-        $signed({{(PairSumW - GW + 1) {1'b0}}, load});
+    rounded = (($signed({value[PairSumW-1], value}) + (PairSumW + 1)'(1 << (PairShift - 1))) >>>
+               PairShift) + $signed({{(PairSumW - GW + 1) {1'b0}}, load});
     limit = (PairSumW + 1)'((64'd1 << (GW - 1)) - 1);
     if (rounded > limit) begin
       return {1'b0, {(GW - 1) {1'b1}}};
@@ -117,6 +125,43 @@ module vol_gram_prep
       return {1'b1, {(GW - 1) {1'b0}}};
     end
     return GW'(rounded);
+  endfunction
+
+  // Multiply by the low and high parts of the second operand
+  function automatic logic signed [PartLowW-1:0] low_product(logic [HsW-1:0] left,
+                                                             logic [LowW-1:0] right);
+    return PartLowW'($signed(left) * $signed({1'b0, right}));
+  endfunction
+
+  function automatic logic signed [PartHighW-1:0] high_product(logic [HsW-1:0] left,
+                                                               logic [HighW-1:0] right);
+    return PartHighW'($signed(left) * $signed(right));
+  endfunction
+
+  // Join the partial products of two terms, the second added or subtracted
+  function automatic logic signed [AntSumW-1:0] join_terms(
+      logic [PartHighW-1:0] high_first, logic [PartLowW-1:0] low_first,
+      logic [PartHighW-1:0] high_second, logic [PartLowW-1:0] low_second, logic subtract);
+    logic signed [AntSumW-1:0] high;
+    logic signed [AntSumW-1:0] low;
+    if (subtract) begin
+      high = AntSumW'($signed(high_first)) - AntSumW'($signed(high_second));
+      low  = AntSumW'($signed(low_first)) - AntSumW'($signed(low_second));
+    end else begin
+      high = AntSumW'($signed(high_first)) + AntSumW'($signed(high_second));
+      low  = AntSumW'($signed(low_first)) + AntSumW'($signed(low_second));
+    end
+    return (high <<< LowW) + low;
+  endfunction
+
+  // Add the antennas as two pairs
+  function automatic logic signed [PairSumW-1:0] add_antennas(
+      logic [MaxAnt-1:0][AntSumW-1:0] value);
+    logic signed [PairSumW-1:0] first;
+    logic signed [PairSumW-1:0] second;
+    first  = PairSumW'($signed(value[0])) + PairSumW'($signed(value[1]));
+    second = PairSumW'($signed(value[2])) + PairSumW'($signed(value[3]));
+    return first + second;
   endfunction
 
   // Widen nt through an unsigned variable. Verilator -O2 inlines int'(nt) * (int'(nt) + 1)
@@ -246,7 +291,7 @@ module vol_gram_prep
     if (est_fire) begin
       raw_q <= est_i.h;
       slot_cq_q <= CqTable[grp_mod_q];
-      slot_shift_q <= ShiftW'(9 + int'(grp_e_q));
+      slot_shift_q <= ShiftW'(CqW - HsFrac + int'(grp_e_q));
       slot_nt_q <= grp_nt_q;
       slot_nr_q <= grp_nr_q;
       slot_load_q <= grp_load_q;
@@ -372,11 +417,6 @@ module vol_gram_prep
   pair_meta_t opa_meta_q;
   logic signed [MaxAnt-1:0][1:0][HsW-1:0] opa_a_q;
   logic signed [MaxAnt-1:0][1:0][HsW-1:0] opa_b_q;
-  hs_arr_t asm_hs_q;
-  logic asm_half_q;
-  logic [EstIdxW-1:0] asm_est_q;
-  logic asm_last_q;
-  logic asm_poisoned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,21 +441,17 @@ module vol_gram_prep
     end
   end
 
-  // Snapshot the scaled channel with the last pair
-  always_ff @(posedge clk_i) begin
-    if (pair_busy_q && pair_idx_q == pair_last_q) begin
-      asm_hs_q <= hs_q;
-      asm_half_q <= pair_half_q;
-      asm_est_q <= pair_est_q;
-      asm_last_q <= pair_grp_last_q;
-      asm_poisoned_q <= pair_poisoned_q;
-    end
-  end
+  // The channel goes to the output queue with the last pair
+  logic snapshot;
 
-  // Stage B: products
+  assign snapshot = pair_busy_q && (pair_idx_q == pair_last_q);
+
+  // Stage B: partial products. The second operand is split at bit 11, so no
+  // multiplier is wider than 21 x 12 at the slow corner.
   logic opb_valid_q;
   pair_meta_t opb_meta_q;
-  logic signed [MaxAnt-1:0][3:0][PairProdW-1:0] opb_prod_q;
+  logic signed [MaxAnt-1:0][3:0][PartLowW-1:0] opb_low_q;
+  logic signed [MaxAnt-1:0][3:0][PartHighW-1:0] opb_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,19 +465,23 @@ module vol_gram_prep
     if (opa_valid_q) begin
       opb_meta_q <= opa_meta_q;
       for (int r = 0; r < MaxAnt; r++) begin
-        opb_prod_q[r][0] <= $signed(opa_a_q[r][0]) * $signed(opa_b_q[r][0]);
-        opb_prod_q[r][1] <= $signed(opa_a_q[r][1]) * $signed(opa_b_q[r][1]);
-        opb_prod_q[r][2] <= $signed(opa_a_q[r][0]) * $signed(opa_b_q[r][1]);
-        opb_prod_q[r][3] <= $signed(opa_a_q[r][1]) * $signed(opa_b_q[r][0]);
+        opb_low_q[r][0]  <= low_product(opa_a_q[r][0], opa_b_q[r][0][LowW-1:0]);
+        opb_high_q[r][0] <= high_product(opa_a_q[r][0], opa_b_q[r][0][HsW-1:LowW]);
+        opb_low_q[r][1]  <= low_product(opa_a_q[r][1], opa_b_q[r][1][LowW-1:0]);
+        opb_high_q[r][1] <= high_product(opa_a_q[r][1], opa_b_q[r][1][HsW-1:LowW]);
+        opb_low_q[r][2]  <= low_product(opa_a_q[r][0], opa_b_q[r][1][LowW-1:0]);
+        opb_high_q[r][2] <= high_product(opa_a_q[r][0], opa_b_q[r][1][HsW-1:LowW]);
+        opb_low_q[r][3]  <= low_product(opa_a_q[r][1], opa_b_q[r][0][LowW-1:0]);
+        opb_high_q[r][3] <= high_product(opa_a_q[r][1], opa_b_q[r][0][HsW-1:LowW]);
       end
     end
   end
 
-  // Stage C: sums over the antennas
+  // Stage C: per-antenna sums
   logic opc_valid_q;
   pair_meta_t opc_meta_q;
-  logic signed [PairSumW-1:0] opc_re_q;
-  logic signed [PairSumW-1:0] opc_im_q;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] opc_re_q;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] opc_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,23 +493,41 @@ module vol_gram_prep
 
   always_ff @(posedge clk_i) begin
     if (opb_valid_q) begin
-      logic signed [PairSumW-1:0] sum_re;
-      logic signed [PairSumW-1:0] sum_im;
-      sum_re = '0;
-      sum_im = '0;
-      for (int r = 0; r < MaxAnt; r++) begin
-        sum_re = sum_re + PairSumW'($signed(opb_prod_q[r][0])) +
-            PairSumW'($signed(opb_prod_q[r][1]));
-        sum_im = sum_im + PairSumW'($signed(opb_prod_q[r][2])) -
-            PairSumW'($signed(opb_prod_q[r][3]));
-      end
       opc_meta_q <= opb_meta_q;
-      opc_re_q   <= sum_re;
-      opc_im_q   <= sum_im;
+      for (int r = 0; r < MaxAnt; r++) begin
+        opc_re_q[r] <= join_terms(
+            opb_high_q[r][0], opb_low_q[r][0], opb_high_q[r][1], opb_low_q[r][1], 1'b0
+        );
+        opc_im_q[r] <= join_terms(
+            opb_high_q[r][2], opb_low_q[r][2], opb_high_q[r][3], opb_low_q[r][3], 1'b1
+        );
+      end
     end
   end
 
-  // Stage D: round, load the diagonal and assemble
+  // Stage D: sums over the antennas
+  logic opd_valid_q;
+  pair_meta_t opd_meta_q;
+  logic signed [PairSumW-1:0] opd_re_q;
+  logic signed [PairSumW-1:0] opd_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opd_valid_q <= 1'b0;
+    end else begin
+      opd_valid_q <= opc_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (opc_valid_q) begin
+      opd_meta_q <= opc_meta_q;
+      opd_re_q   <= add_antennas(opc_re_q);
+      opd_im_q   <= add_antennas(opc_im_q);
+    end
+  end
+
+  // Stage E: round, load the diagonal and assemble
   logic [MaxLayers-1:0][GW-1:0] asm_diag_q;
   logic [5:0][1:0][GW-1:0] asm_off_q;
   logic [MaxLayers-1:0][GW-1:0] asm_diag_d;
@@ -477,31 +535,31 @@ module vol_gram_prep
   logic push;
 
   always_comb begin
-    asm_diag_d = opc_meta_q.first ? '0 : asm_diag_q;
-    asm_off_d  = opc_meta_q.first ? '0 : asm_off_q;
-    if (opc_meta_q.diag) begin
-      asm_diag_d[opc_meta_q.k] = gram_round(opc_re_q, opc_meta_q.load);
+    asm_diag_d = opd_meta_q.first ? '0 : asm_diag_q;
+    asm_off_d  = opd_meta_q.first ? '0 : asm_off_q;
+    if (opd_meta_q.diag) begin
+      asm_diag_d[opd_meta_q.k] = gram_round(opd_re_q, opd_meta_q.load);
     end else begin
-      asm_off_d[opc_meta_q.off][0] = gram_round(opc_re_q, '0);
-      asm_off_d[opc_meta_q.off][1] = gram_round(opc_im_q, '0);
+      asm_off_d[opd_meta_q.off][0] = gram_round(opd_re_q, '0);
+      asm_off_d[opd_meta_q.off][1] = gram_round(opd_im_q, '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (opc_valid_q) begin
+    if (opd_valid_q) begin
       asm_diag_q <= asm_diag_d;
       asm_off_q  <= asm_off_d;
     end
   end
 
-  assign push = opc_valid_q && opc_meta_q.last;
+  assign push = opd_valid_q && opd_meta_q.last;
 
   // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
 
   vol_gram_t [OutDepth-1:0] out_mem_q;
-  vol_gram_t out_entry;
+  logic [OutPtrW-1:0] out_snap_q;
   logic [OutPtrW-1:0] out_wr_q;
   logic [OutPtrW-1:0] out_rd_q;
   logic [OutPtrW:0] out_count_q;
@@ -510,11 +568,15 @@ module vol_gram_prep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_snap_q <= '0;
       out_wr_q <= '0;
       out_rd_q <= '0;
       out_count_q <= '0;
       used_q <= '0;
     end else begin
+      if (snapshot) begin
+        out_snap_q <= out_snap_q + 1'b1;
+      end
       if (push) begin
         out_wr_q <= out_wr_q + 1'b1;
       end
@@ -526,20 +588,23 @@ module vol_gram_prep
     end
   end
 
-  // Write the entry in one piece, so the queue is built as plain registers
-  always_comb begin
-    out_entry.half = asm_half_q;
-    out_entry.est = asm_est_q;
-    out_entry.last = asm_last_q;
-    out_entry.poisoned = asm_poisoned_q;
-    out_entry.hs = asm_hs_q;
-    out_entry.g_diag = asm_diag_d;
-    out_entry.g_off = asm_off_d;
-  end
-
+  // Write the channel of an entry with its last pair and the Gram matrix four
+  // cycles later. A short estimate that follows a two-layer one can reach its
+  // last pair before the earlier push, so the two halves of an entry are
+  // written at their own pointers.
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      out_mem_q[out_wr_q] <= out_entry;
+    for (int entry = 0; entry < OutDepth; entry++) begin
+      if (snapshot && out_snap_q == OutPtrW'(entry)) begin
+        out_mem_q[entry].half <= pair_half_q;
+        out_mem_q[entry].est <= pair_est_q;
+        out_mem_q[entry].last <= pair_grp_last_q;
+        out_mem_q[entry].poisoned <= pair_poisoned_q;
+        out_mem_q[entry].hs <= hs_q;
+      end
+      if (push && out_wr_q == OutPtrW'(entry)) begin
+        out_mem_q[entry].g_diag <= asm_diag_d;
+        out_mem_q[entry].g_off  <= asm_off_d;
+      end
     end
   end
 
@@ -566,6 +631,31 @@ module vol_gram_prep
   assert property (@(posedge clk_i) disable iff (!rst_ni) pair_start |-> !pair_busy_q ||
                    pair_idx_q == pair_last_q)
   else $error("vol_gram_prep: pair sequences overlap");
+
+  // Push only entries whose channel is written, and write no channel over a
+  // queued entry
+  logic [OutPtrW:0] snap_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_ahead_q <= '0;
+    end else begin
+      snap_ahead_q <= snap_ahead_q + (OutPtrW + 1)'(snapshot) - (OutPtrW + 1)'(push);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> snap_ahead_q != '0)
+  else $error("vol_gram_prep: Gram entry pushed without its channel");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snapshot |-> snap_ahead_q + out_count_q <
+                   (OutPtrW + 1)'(OutDepth))
+  else $error("vol_gram_prep: channel written over a queued entry");
+
+  // No product of two Hs parts is below -2^40, so a Gram sum stays above -2^43
+  // and never reaches the negative saturation of gram_round. The same property
+  // is proved in dv/formal.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) opd_valid_q |-> opd_re_q >= PairSumW'(GramSumMin) &&
+                   opd_im_q >= PairSumW'(GramSumMin))
+  else $error("vol_gram_prep: Gram sum below its bound");
 
   // Estimates carry the half of their header
   assert property (@(posedge clk_i) disable iff (!rst_ni) est_fire |-> est_i.half == hdr_out_q.half)

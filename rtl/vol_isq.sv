@@ -25,9 +25,9 @@ module vol_isq
 
   localparam int unsigned MsbW = $clog2(GW);
   localparam int unsigned MantW = 16;
-  localparam int unsigned FracW = 9;
-  localparam int unsigned IndexW = 7;
-  localparam int unsigned DiffW = 18;
+  localparam int unsigned FracW = 7;
+  localparam int unsigned IndexW = 9;
+  localparam int unsigned DiffW = 10;
   localparam int unsigned InterpW = DiffW + FracW + 1;
   localparam int unsigned Stages = 5;
 
@@ -121,7 +121,7 @@ module vol_isq
 
   always_ff @(posedge clk_i) begin
     base_q  <= IsqTable[index];
-    diff_q  <= $signed({1'b0, IsqTable[index+1]}) - $signed({1'b0, IsqTable[index]});
+    diff_q  <= DiffW'($signed({1'b0, IsqTable[index+1]}) - $signed({1'b0, IsqTable[index]}));
     fine_q  <= mant_q[FracW-1:0];
     exp3_q  <= exp2_q;
     zero3_q <= zero2_q;
