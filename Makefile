@@ -21,7 +21,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign u
 	--x-initial-edge \
 	-O2 -j $(JOBS) -CFLAGS -O1
 
-.PHONY: all check-tools test-verilator-top mutants mutants-equivalence lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
+.PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top test-mutants
 
 all: lint test elab
@@ -106,6 +106,12 @@ mutants:
 	@echo "mutants: units $(MUTANT_UNITS)"
 	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run --units $(MUTANT_UNITS) \
 		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt
+
+# Proofs with the open formal tools, outside the per-landing checks
+formal:
+	@echo "formal: Gram sum bound of vol_gram_prep, k-induction"
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/gram_bound dv/formal/gram_bound.sby
 
 mutants-equivalence:
 	@echo "mutants: equivalence of m29"
