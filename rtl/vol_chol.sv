@@ -32,13 +32,6 @@ module vol_chol
   localparam int unsigned RingSlots = 13;
   localparam int unsigned RingSlotW = $clog2(RingSlots);
 
-  typedef enum logic [1:0] {
-    GrpIdle,
-    GrpConst,
-    GrpSend,
-    GrpOpen
-  } grp_state_e;
-
   // Context fields that ride through the ring untouched
   typedef struct packed {
     logic [JobSeqW-1:0] jseq;
@@ -53,13 +46,25 @@ module vol_chol
   // Group header and constants
   // ---------------------------------------------------------------------------
 
-  grp_state_e grp_state_q;
+  // The next group's constants are formed while the current group's
+  // estimates still enter the ring. The group opens once its loading and the
+  // inverse of m are known, and K_in and K_out reach the buffer a few cycles
+  // later, still well ahead of the group's first factor write.
+  logic next_wait_q;
+  logic next_send_q;
+  logic const_ready_q;
+  logic base_ready_q;
   // The clamp flag is counted at ingest, and the estimate count is implied by
   // the last flag of the Gram stream
   // verilator lint_off UNUSEDSIGNAL
-  vol_grp_hdr_t grp_q;
+  vol_grp_hdr_t next_q;
+  vol_grp_hdr_t cur_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic cur_open_q;
+  logic [GW-1:0] cur_load_q;
+  logic [IsqW-1:0] cur_rm_q;
   logic const_start_q;
+  logic base_done;
   logic const_done;
   logic [Mcq2W-1:0] mcq2;
   logic [GW-1:0] load;
@@ -68,62 +73,92 @@ module vol_chol
   logic [KoutW-1:0] k_out;
   logic hdr_fire;
   logic gram_fire;
+  logic promote;
 
-  assign hdr_ready_o = (grp_state_q == GrpIdle);
+  assign hdr_ready_o = !next_wait_q && !next_send_q;
   assign hdr_fire = hdr_valid_i && hdr_ready_o;
+  assign promote = next_wait_q && base_ready_q && (!cur_open_q || (gram_fire && gram_i.last));
 
-  // Step through the group
+  // Track the next group through its constants and its opening
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grp_state_q   <= GrpIdle;
+      next_wait_q   <= 1'b0;
+      next_send_q   <= 1'b0;
+      base_ready_q  <= 1'b0;
+      const_ready_q <= 1'b0;
       const_start_q <= 1'b0;
+      cur_open_q    <= 1'b0;
     end else begin
       const_start_q <= hdr_fire;
-      unique case (grp_state_q)
-        GrpIdle:  if (hdr_fire) grp_state_q <= GrpConst;
-        GrpConst: if (const_done) grp_state_q <= GrpSend;
-        GrpSend:  if (const_ready_i) grp_state_q <= GrpOpen;
-        GrpOpen:  if (gram_fire && gram_i.last) grp_state_q <= GrpIdle;
-        default:  grp_state_q <= GrpIdle;
-      endcase
+      if (hdr_fire) begin
+        next_wait_q <= 1'b1;
+      end else if (promote) begin
+        next_wait_q <= 1'b0;
+      end
+      if (hdr_fire) begin
+        next_send_q <= 1'b1;
+      end else if (const_valid_o && const_ready_i) begin
+        next_send_q <= 1'b0;
+      end
+      if (hdr_fire) begin
+        base_ready_q <= 1'b0;
+      end else if (base_done) begin
+        base_ready_q <= 1'b1;
+      end
+      if (hdr_fire) begin
+        const_ready_q <= 1'b0;
+      end else if (const_done) begin
+        const_ready_q <= 1'b1;
+      end
+      if (promote) begin
+        cur_open_q <= 1'b1;
+      end else if (gram_fire && gram_i.last) begin
+        cur_open_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (hdr_fire) begin
-      grp_q <= hdr_i;
+      next_q <= hdr_i;
+    end
+    if (promote) begin
+      cur_q <= next_q;
+      cur_load_q <= load;
+      cur_rm_q <= rm;
     end
   end
 
   vol_chol_const #(
       .Cfg(Cfg)
   ) u_const (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(const_start_q),
-      .m_i    (grp_q.n0_m),
-      .mod_i  (grp_q.job.modulation),
-      .scale_i(grp_q.job.llr_scale),
-      .done_o (const_done),
-      .mcq2_o (mcq2),
-      .load_o (load),
-      .rm_o   (rm),
-      .kin_o  (k_in),
-      .kout_o (k_out)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (const_start_q),
+      .base_done_o(base_done),
+      .m_i        (next_q.n0_m),
+      .mod_i      (next_q.job.modulation),
+      .scale_i    (next_q.job.llr_scale),
+      .done_o     (const_done),
+      .mcq2_o     (mcq2),
+      .load_o     (load),
+      .rm_o       (rm),
+      .kin_o      (k_in),
+      .kout_o     (k_out)
   );
 
   // Send the constants ahead of the first entry
-  assign const_valid_o = (grp_state_q == GrpSend);
+  assign const_valid_o = next_send_q && const_ready_q;
 
   always_comb begin
-    const_o.half = grp_q.half;
-    const_o.gconst.n0_m = grp_q.n0_m;
-    const_o.gconst.n0_e = grp_q.n0_e;
+    const_o.half = next_q.half;
+    const_o.gconst.n0_m = next_q.n0_m;
+    const_o.gconst.n0_e = next_q.n0_e;
     const_o.gconst.mcq2 = mcq2;
     const_o.gconst.k_in = k_in;
     const_o.gconst.k_out = k_out;
-    const_o.gconst.exp_ch = grp_q.exp_ch;
-    const_o.gconst.exp_sym = grp_q.exp_sym;
+    const_o.gconst.exp_ch = next_q.exp_ch;
+    const_o.gconst.exp_sym = next_q.exp_sym;
   end
 
   // ---------------------------------------------------------------------------
@@ -152,16 +187,16 @@ module vol_chol
   logic [GW-1:0] deep_d2;
   logic [1:0][LW-1:0] deep_l21;
 
-  assign gram_ready_o = (grp_state_q == GrpOpen) && ring_ready;
+  assign gram_ready_o = cur_open_q && ring_ready;
   assign gram_fire = gram_valid_i && gram_ready_o;
 
   always_comb begin
-    in_meta.jseq = grp_q.job.jseq;
-    in_meta.modulation = grp_q.job.modulation;
-    in_meta.rm = rm;
-    in_meta.load = load;
-    in_meta.pivot_floor = grp_q.pivot_floor;
-    in_meta.poisoned = grp_q.poisoned || gram_i.poisoned;
+    in_meta.jseq = cur_q.job.jseq;
+    in_meta.modulation = cur_q.job.modulation;
+    in_meta.rm = cur_rm_q;
+    in_meta.load = cur_load_q;
+    in_meta.pivot_floor = cur_q.pivot_floor;
+    in_meta.poisoned = cur_q.poisoned || gram_i.poisoned;
   end
 
   vol_chol_ring #(
@@ -171,12 +206,12 @@ module vol_chol
   ) u_ring (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .in_valid_i  (gram_valid_i && (grp_state_q == GrpOpen)),
+      .in_valid_i  (gram_valid_i && cur_open_q),
       .in_ready_o  (ring_ready),
       .gram_i      (gram_i),
-      .in_nt_i     (grp_q.job.nt),
-      .in_mode_i   (grp_q.job.mode),
-      .in_load_i   (load),
+      .in_nt_i     (cur_q.job.nt),
+      .in_mode_i   (cur_q.job.mode),
+      .in_load_i   (cur_load_q),
       .in_meta_i   (in_meta),
       .ret_credit_i(ret_credit),
       .ret_valid_o (ret_valid),
@@ -442,7 +477,7 @@ module vol_chol
   else $error("vol_chol: depth-2 pivot late for its estimate");
 
   // Estimates follow the header of their group
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gram_fire |-> gram_i.half == grp_q.half)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gram_fire |-> gram_i.half == cur_q.half)
   else $error("vol_chol: estimate of another half");
 `endif
 

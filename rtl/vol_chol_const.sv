@@ -11,6 +11,7 @@ module vol_chol_const
     input logic [N0MantW-1:0] m_i,
     input vol_mod_e mod_i,
     input logic [LlrScaleW-1:0] scale_i,
+    output logic base_done_o,
     output logic done_o,
     output logic [Mcq2W-1:0] mcq2_o,
     output logic [GW-1:0] load_o,
@@ -132,6 +133,8 @@ module vol_chol_const
     end
   end
 
+  // The loading and the inverse of m are ready ahead of K_in and K_out
+  assign base_done_o = valid_q[6];
   assign done_o = valid_q[9];
 
 `ifndef SYNTHESIS

@@ -62,8 +62,7 @@ module vol_ingest
     PrepRecord,
     PrepNoise,
     PrepNormalize,
-    PrepHeader,
-    PrepEstimates
+    PrepHeader
   } prep_state_e;
 
   // ---------------------------------------------------------------------------
@@ -87,6 +86,11 @@ module vol_ingest
   logic [N0MantW-1:0] n0_m_q;
   logic signed [N0ExpW-1:0] n0_e_q;
   logic clamp_q;
+  logic est_busy_q;
+  logic est_half_q;
+  logic [EstIdxW-1:0] est_n_q;
+  logic [2:0] est_nt_q;
+  logic [2:0] est_nr_q;
   logic [EstIdxW-1:0] est_count_q;
   logic ch_second_q;
   logic [DataW-1:0] ch_low_q;
@@ -169,13 +173,21 @@ module vol_ingest
 
   assign below_floor = noise_zero || (noise_e < floor_e) || ((noise_e == floor_e) && (noise_m < floor_m));
 
-  // Step the group preparation
+  // Step the group preparation. The next group's record is taken while the estimates of the
+  // current one still stream, and its header goes out right after the last of them, so the Gram
+  // unit sees no gap between groups.
   logic ctx_push;
   logic ctx_full;
+  logic hdr_fire;
+  logic est_fire;
+  logic est_end;
 
   assign prep_ready_o = (prep_state_q == PrepIdle) && !ctx_full;
   assign grp_ready_o  = (prep_state_q == PrepRecord);
-  assign ctx_push     = (prep_state_q == PrepHeader) && hdr_ready_i;
+  assign hdr_fire     = hdr_valid_o && hdr_ready_i;
+  assign ctx_push     = hdr_fire;
+  assign est_fire     = est_valid_o && est_ready_i;
+  assign est_end      = est_fire && (est_count_q == est_n_q - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,7 +195,6 @@ module vol_ingest
       cmd_q <= '0;
       rec_half_q <= 1'b0;
       rec_poisoned_q <= 1'b0;
-      est_count_q <= '0;
       clamp_q <= 1'b0;
     end else begin
       unique case (prep_state_q)
@@ -212,17 +223,8 @@ module vol_ingest
           prep_state_q <= PrepHeader;
         end
         PrepHeader: begin
-          if (hdr_ready_i) begin
-            est_count_q  <= '0;
-            prep_state_q <= (cmd_q.n_est == '0) ? PrepIdle : PrepEstimates;
-          end
-        end
-        PrepEstimates: begin
-          if (est_valid_o && est_ready_i) begin
-            est_count_q <= est_count_q + 1'b1;
-            if (est_count_q == cmd_q.n_est - 1'b1) begin
-              prep_state_q <= PrepIdle;
-            end
+          if (hdr_ready_i && !est_busy_q) begin
+            prep_state_q <= PrepIdle;
           end
         end
         default: prep_state_q <= PrepIdle;
@@ -250,7 +252,7 @@ module vol_ingest
   end
 
   // Emit the group header
-  assign hdr_valid_o = (prep_state_q == PrepHeader);
+  assign hdr_valid_o = (prep_state_q == PrepHeader) && !est_busy_q;
 
   always_comb begin
     hdr_o = '0;
@@ -267,7 +269,7 @@ module vol_ingest
   end
 
   // Report a clamped group
-  assign clamp_valid_o  = hdr_valid_o && hdr_ready_i && clamp_q;
+  assign clamp_valid_o  = hdr_fire && clamp_q;
   assign clamp_jseq_o   = cmd_q.job.jseq;
   assign whiten_valid_o = 1'b0;
   assign whiten_jseq_o  = '0;
@@ -280,8 +282,30 @@ module vol_ingest
   logic est_ready_slot;
   logic [2*DataW-1:0] entry_bytes;
 
-  assign wide_entry = (32'(cmd_q.job.nr) * 32'(cmd_q.job.nt)) > 32'd8;
-  assign est_ready_slot = (prep_state_q == PrepEstimates);
+  // Take over the estimate count of a group at its header
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_busy_q  <= 1'b0;
+      est_half_q  <= 1'b0;
+      est_n_q     <= '0;
+      est_nt_q    <= '0;
+      est_nr_q    <= '0;
+      est_count_q <= '0;
+    end else if (hdr_fire) begin
+      est_busy_q  <= cmd_q.n_est != '0;
+      est_half_q  <= cmd_q.half;
+      est_n_q     <= cmd_q.n_est;
+      est_nt_q    <= cmd_q.job.nt;
+      est_nr_q    <= cmd_q.job.nr;
+      est_count_q <= '0;
+    end else if (est_valid_o && est_ready_i) begin
+      est_busy_q  <= !est_end;
+      est_count_q <= est_count_q + 1'b1;
+    end
+  end
+
+  assign wide_entry = (32'(est_nr_q) * 32'(est_nt_q)) > 32'd8;
+  assign est_ready_slot = est_busy_q;
   assign entry_bytes = wide_entry ? {ch_i.data, ch_low_q} : {{DataW{1'b0}}, ch_i.data};
 
   // Take the first half of a wide entry, pass the last through
@@ -312,15 +336,15 @@ module vol_ingest
   // Place h(r,l) from byte (l NR + r) 4
   always_comb begin
     est_o = '0;
-    est_o.half = cmd_q.half;
+    est_o.half = est_half_q;
     est_o.est = est_count_q;
-    est_o.last = (est_count_q == cmd_q.n_est - 1'b1);
+    est_o.last = (est_count_q == est_n_q - 1'b1);
     est_o.poisoned = ch_i.poisoned | ch_poisoned_q;
     for (int l = 0; l < MaxLayers; l++) begin
       for (int r = 0; r < MaxAnt; r++) begin
-        if (l < int'(cmd_q.job.nt) && r < int'(cmd_q.job.nr)) begin
-          est_o.h[r][l][0] = entry_bytes[32*(l*int'(cmd_q.job.nr)+r)+:16];
-          est_o.h[r][l][1] = entry_bytes[32*(l*int'(cmd_q.job.nr)+r)+16+:16];
+        if (l < int'(est_nt_q) && r < int'(est_nr_q)) begin
+          est_o.h[r][l][0] = entry_bytes[32*(l*int'(est_nr_q)+r)+:16];
+          est_o.h[r][l][1] = entry_bytes[32*(l*int'(est_nr_q)+r)+16+:16];
         end
       end
     end
@@ -477,6 +501,10 @@ module vol_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prep_state_q == PrepNormalize |-> !floor_zero)
   else $error("vol_ingest: noise floor of zero");
+
+  // Send a header only after every estimate of the group before it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_fire |-> !est_busy_q)
+  else $error("vol_ingest: header sent while estimates of the group before it are pending");
 
   // Keep the group contexts within their depth
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_count_q <= (CtxPtrW + 1)'(CtxDepth))
