@@ -68,7 +68,7 @@ package vol_pkg;
   localparam int unsigned MaxBurst = 16;
 
   // REs that a lane driver may have started but not yet delivered to vol_llr
-  localparam int unsigned LaneReInFlight = 4;
+  localparam int unsigned LaneReInFlight = 16;
 
   // Cycles from a lane input to its metric
   localparam int unsigned LaneLatency = 3;
