@@ -1,6 +1,15 @@
 rtl/vol_pkg.sv
+rtl/vol_ram_1r1w.sv
+rtl/vol_trellis_pkg.sv
 rtl/vol_trellis_lane.sv
 rtl/vol_trellis_lanes.sv
+rtl/vol_trellis_sel_merge.sv
+rtl/vol_trellis_select.sv
+rtl/vol_trellis_last.sv
+rtl/vol_trellis_thr.sv
+rtl/vol_trellis_mac.sv
+rtl/vol_trellis_drive.sv
+rtl/vol_trellis_out.sv
 rtl/vol_trellis.sv
 rtl/vol_sweep.sv
 dv/unit/lanes/tb_lanes.sv

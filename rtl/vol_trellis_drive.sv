@@ -1,0 +1,813 @@
+// Trellis contexts and lane drive
+
+module vol_trellis_drive
+  import vol_pkg::*;
+  import vol_trellis_pkg::*;
+#(
+    parameter vol_cfg_t Cfg = VolCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic re_valid_i,
+    output logic re_ready_o,
+    input vol_re_cost_t re_i,
+    input logic llr_credit_i,
+    output logic idle_o,
+    output logic pass_valid_o,
+    output vol_pass_t pass_o,
+    output vol_lane_in_t [Cfg.lanes-1:0] lane_o,
+    output logic [Cfg.lanes-1:0] absent_o,
+    output logic last_depth_o,
+    output vol_sel_head_t sel_head_o,
+    output vol_last_head_t last_head_o,
+    output vol_tr_meta_t meta_o,
+    input logic set_valid_i,
+    // Only the context and step of a stored set are read
+    // verilator lint_off UNUSEDSIGNAL
+    input vol_tr_meta_t set_meta_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input vol_tr_lane_set_t set_i,
+    output logic fac_we_o,
+    output logic [TrCtxW+TrPairW-1:0] fac_addr_o,
+    output vol_tr_fac_t [1:0] fac_o,
+    input logic release_i,
+    output vol_llr_ctx_t [TrContexts-1:0] llr_ctx_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned LanesLog2 = $clog2(Lanes);
+  localparam int unsigned IndexW = TrPassW + LanesLog2;
+  localparam int unsigned CountW = $clog2(TrContexts + 1);
+  localparam int unsigned Flight = (LaneReInFlight < TrContexts) ? LaneReInFlight : TrContexts;
+  localparam int unsigned HeadAddrW = TrCtxW + TrPairW;
+  localparam int unsigned CostAddrW = TrCtxW + LayerW;
+  localparam int unsigned SetAddrW = TrCtxW + TrSetW;
+  localparam int unsigned CostW = 2 * MaxLevels * MetricW;
+  localparam int unsigned LaneSetW = $bits(vol_tr_lane_set_t);
+  localparam int unsigned HeadW = 2 * $bits(vol_tr_head_t);
+  localparam int unsigned WideW = ProdW;
+
+  typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_t;
+
+  // RE fields held while its steps are written
+  typedef struct packed {
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic purge_en;
+    logic [4:0] u;
+    logic [4:0] p;
+    logic [MaxOrders-1:0][MaxLayers-1:0][LW-1:0] l_diag;
+    logic [MaxOrders-1:0][5:0][1:0][LW-1:0] l_off;
+    logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] c;
+    vol_cost_tab_t cost;
+  } hold_t;
+
+  // Search shape of one depth
+  typedef struct packed {
+    logic [2:0] slots_log2;   // log2 of the padded slots slots_before the step
+    logic [4:0] pd;
+    logic [2:0] passes_log2;
+  } depth_shape_t;
+
+  // Context fields fixed at the start of an RE
+  typedef struct packed {
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic [2:0] ulog2;
+    logic purge_en;
+    depth_shape_t [MaxLayers-1:0] shape;
+  } ctx_info_t;
+
+  // Step found for the next issue slot
+  typedef struct packed {
+    logic [TrCtxW-1:0] ctx;
+    logic [TrStepW-1:0] step;
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic last;
+    logic [TrPassW-1:0] pass_last;
+  } cand_t;
+
+  // Pass through the drive stages
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [TrPassW-1:0] pass;
+    vol_tr_step_t info;
+    vol_tr_meta_t meta;
+    depth_shape_t shape;
+    logic purge_en;
+    logic [MetricW-1:0] threshold;
+  } token_t;
+
+  // Slot of the step under way, as the lanes take it
+  typedef struct packed {
+    logic present;
+    logic [MetricW-1:0] metric;
+    logic [1:0][ProdW-1:0] part;
+  } slot_t;
+
+  // Lane position of the pass under way
+  typedef struct packed {
+    logic in_range;
+    logic [3:0] slot;
+    logic [1:0][LevelW-1:0] level;
+  } lane_pos_t;
+
+  // ---------------------------------------------------------------------------
+  // Shape helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [2:0] log2_ceil(logic [4:0] value);
+    logic [2:0] result;
+    result = 3'd4;
+    for (int n = 3; n >= 0; n--) begin
+      if (32'(value) <= (1 << n)) result = 3'(n);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [3:0] mod_log2(vol_mod_e modulation);
+    return 4'(2 * (int'(modulation) + 1));
+  endfunction
+
+  function automatic ctx_info_t build_info(logic [2:0] nt, vol_mod_e modulation, logic purge_en,
+                                           logic [4:0] u, logic [4:0] p);
+    ctx_info_t info;
+    int unsigned points;
+    int unsigned sub_nodes;
+    int unsigned product;
+    int unsigned slots_before;
+    logic [4:0] pd;
+    int passes_log2;
+    info.nt = nt;
+    info.modulation = modulation;
+    info.purge_en = purge_en;
+    info.ulog2 = 3'd0;
+    for (int n = 1; n <= 4; n++) begin
+      if (u == 5'(1 << n)) info.ulog2 = 3'(n);
+    end
+    points = 1 << mod_log2(modulation);
+    sub_nodes = points >> info.ulog2;
+    product = int'(u) * int'(p);
+    if (product > TrSlots) product = TrSlots;
+    for (int d = 0; d < MaxLayers; d++) begin
+      slots_before = (d == 0) ? 1 : (d == 1) ? ((product < points) ? product : points) : product;
+      pd = (int'(p) < slots_before * sub_nodes) ? p : 5'(slots_before * sub_nodes);
+      info.shape[d].slots_log2 = log2_ceil(5'(slots_before));
+      info.shape[d].pd = pd;
+      passes_log2 = int'(info.shape[d].slots_log2) + int'(mod_log2(modulation)) - LanesLog2;
+      info.shape[d].passes_log2 = (passes_log2 > 0) ? 3'(passes_log2) : 3'd0;
+    end
+    return info;
+  endfunction
+
+  // Final passes of one ordering
+  function automatic logic [2:0] out_passes(vol_mod_e modulation);
+    int shift;
+    shift = 4 + int'(modulation) + 1 - LanesLog2;
+    return (shift > 0) ? 3'(1 << shift) : 3'd1;
+  endfunction
+
+  // Lane position of an extended path
+  function automatic lane_pos_t lane_position(logic [IndexW-1:0] index, logic last,
+                                              vol_mod_e modulation, logic [2:0] ulog2,
+                                              logic [2:0] slots_log2);
+    lane_pos_t pos;
+    logic [3:0] points_log2;
+    logic [3:0] sub_log2;
+    logic [3:0] levels_log2;
+    logic [IndexW-1:0] state;
+    logic [LabelW-1:0] label;
+    points_log2 = mod_log2(modulation);
+    sub_log2 = points_log2 - 4'(ulog2);
+    levels_log2 = points_log2 >> 1;
+    pos.in_range = (index >> (slots_log2 + points_log2)) == '0;
+    if (last) begin
+      pos.slot = 4'(index >> points_log2);
+      pos.level[0] = LevelW'(index >> levels_log2) & LevelW'((1 << levels_log2) - 1);
+      pos.level[1] = LevelW'(index) & LevelW'((1 << levels_log2) - 1);
+    end else begin
+      pos.slot = 4'(index >> sub_log2) & 4'((1 << slots_log2) - 1);
+      state = index >> (sub_log2 + 4'(slots_log2));
+      label = LabelW'((state << sub_log2) | (index & IndexW'((1 << sub_log2) - 1)));
+      pos.level = label_levels(label, modulation);
+    end
+    return pos;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Contexts
+  // ---------------------------------------------------------------------------
+
+  logic [TrContexts-1:0] ctx_valid_q;
+  logic [TrContexts-1:0] ctx_head_ok_q;
+  logic [TrContexts-1:0] ctx_thr_ok_q;
+  ctx_info_t [TrContexts-1:0] ctx_info_q;
+  logic [TrContexts-1:0][MaxOrders-1:0][MetricW-1:0] ctx_thr_q;
+  vol_llr_ctx_t [TrContexts-1:0] ctx_llr_q;
+  logic [TrContexts-1:0][TrSteps-1:0] ready_q;
+  logic [TrContexts-1:0][TrSteps-1:0] issued_q;
+  logic [TrCtxW-1:0] head_q;
+  logic [TrCtxW-1:0] tail_q;
+  logic [CountW-1:0] count_q;
+  logic [TrCtxW-1:0] last_ptr_q;
+  logic [2:0] last_count_q;
+
+  logic intake_q;
+  logic [TrPairW-1:0] intake_pair_q;
+  logic [TrCtxW-1:0] intake_ctx_q;
+  logic start;
+  logic intake_done;
+  // Only the ordering, depth and partial sum fields of the steps are read here
+  // verilator lint_off UNUSEDSIGNAL
+  vol_tr_step_t [1:0] intake_info;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [2:0] re_nt;
+  hold_t hold_q;
+
+  logic thr_done;
+  logic [TrCtxW-1:0] thr_ctx;
+  logic [MaxOrders-1:0][MetricW-1:0] thr_value;
+
+  assign re_nt = re_i.sol.re.tok.job.nt;
+
+  // Take an RE with credit and a free context
+  // The RE is held while its steps are written one per cycle. An RE has no more steps
+  // than passes, so the writes end within its slot and the next RE never waits on them.
+  assign intake_done = intake_q && ({intake_pair_q, 1'b1} >= step_count(hold_q.nt) - 1'b1);
+  assign start = re_valid_i && (!intake_q || intake_done) && llr_credit_i &&
+      (32'(count_q) < Flight);
+  assign re_ready_o = start;
+  assign idle_o = (count_q == '0) && !intake_q;
+  assign intake_info[0] = step_info(hold_q.nt, {intake_pair_q, 1'b0});
+  assign intake_info[1] = step_info(hold_q.nt, {intake_pair_q, 1'b1});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_q      <= 1'b0;
+      intake_pair_q <= '0;
+      intake_ctx_q  <= '0;
+    end else begin
+      if (start) begin
+        intake_q      <= 1'b1;
+        intake_pair_q <= '0;
+        intake_ctx_q  <= head_q;
+      end else if (intake_done) begin
+        intake_q <= 1'b0;
+      end else if (intake_q) begin
+        intake_pair_q <= intake_pair_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      hold_q.nt <= re_nt;
+      hold_q.modulation <= re_i.sol.re.tok.job.modulation;
+      hold_q.purge_en <= re_i.sol.re.tok.job.purge_en;
+      hold_q.u <= re_i.sol.re.tok.job.u;
+      hold_q.p <= re_i.sol.re.tok.job.p;
+      hold_q.cost <= re_i.cost;
+      for (int t = 0; t < MaxOrders; t++) begin
+        hold_q.l_diag[t] <= re_i.sol.fac[t].l_diag;
+        hold_q.l_off[t]  <= re_i.sol.fac[t].l_off;
+        hold_q.c[t]      <= re_i.sol.sol[t].c;
+      end
+    end
+  end
+
+  // Write the step headers and factors two steps per cycle, and one cost table
+  vol_tr_head_t [1:0] head_wdata;
+  vol_tr_fac_t [1:0] fac_wdata;
+  cost_t cost_wdata;
+
+  always_comb begin
+    logic [5:0][1:0][LW-1:0] l_off;
+    for (int half = 0; half < 2; half++) begin
+      head_wdata[half].c = hold_q.c[intake_info[half].order][intake_info[half].depth];
+      head_wdata[half].l_diag = hold_q.l_diag[intake_info[half].order][intake_info[half].depth];
+      fac_wdata[half] = '0;
+      for (int q = 0; q < TrParts; q++) begin
+        l_off = hold_q.l_off[intake_info[half].out_order[q]];
+        if (intake_info[half].out_valid[q]) begin
+          fac_wdata[half][q] =
+              factor_at(l_off, intake_info[half].out_row[q], intake_info[half].depth);
+        end
+        if (q >= 2 && intake_info[half].out_rebuild[q]) begin
+          fac_wdata[half][q+2] =
+              factor_at(l_off, intake_info[half].out_row[q], intake_info[half].depth - 2'd1);
+        end
+      end
+    end
+    cost_wdata = hold_q.cost[intake_pair_q[LayerW-1:0]];
+  end
+
+  assign fac_we_o   = intake_q;
+  assign fac_addr_o = {intake_ctx_q, intake_pair_q};
+  assign fac_o      = fac_wdata;
+
+  // Purge thresholds of every ordering
+  vol_trellis_thr #(
+      .tag_t(logic [TrCtxW-1:0])
+  ) u_thr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .tag_i      (head_q),
+      .re_i       (re_i),
+      .done_o     (thr_done),
+      .tag_o      (thr_ctx),
+      .threshold_o(thr_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Step choice
+  // ---------------------------------------------------------------------------
+
+  logic a_valid_q;
+  token_t a_q;
+  logic [TrPassW-1:0] a_pass_last_q;
+  logic a_pass_end;
+  logic choose;
+  logic [TrContexts-1:0][TrSteps-1:0] eligible;
+  logic [TrContexts-1:0] ctx_eligible;
+  logic found;
+  logic [TrCtxW-1:0] pick_ctx;
+  logic [TrStepW-1:0] pick_step;
+  logic [2:0] space_q;
+  logic [2:0] space;
+  cand_t pick;
+  logic cand_valid_q;
+  cand_t cand_q;
+  token_t cand_token;
+  logic take;
+  logic next_last_end;
+  vol_mod_e next_modulation;
+  logic [2:0] space_next;
+
+  assign a_pass_end = a_valid_q && (a_q.pass == a_pass_last_q);
+  assign choose = !a_valid_q || a_pass_end;
+
+  // Take the step chosen in the cycle before
+  // The choice is registered to keep the context search off the issue path. A step found
+  // one cycle early stays eligible, except a last-depth step that the spacing now holds back.
+  assign take = choose && cand_valid_q && (!cand_q.last || cand_q.pass_last >= TrPassW'(space));
+
+  // Hold last-depth steps apart by the final passes of the one before
+  assign space = (a_pass_end && a_q.info.last) ? out_passes(a_q.meta.modulation) - 3'd1 : space_q;
+
+  // Predict the spacing of the next cycle, when the step found now is taken
+  assign next_last_end = choose ? take && cand_q.last && cand_q.pass_last == '0 :
+      a_q.info.last && (a_q.pass + 1'b1) == a_pass_last_q;
+  assign next_modulation = choose ? cand_q.modulation : a_q.meta.modulation;
+  assign space_next = next_last_end ? out_passes(
+      next_modulation
+  ) - 3'd1 : (space != '0) ? space - 3'd1 : '0;
+
+  always_comb begin
+    logic [2:0] nt;
+    logic [2:0] last_passes_log2;
+    for (int c = 0; c < TrContexts; c++) begin
+      nt = ctx_info_q[c].nt;
+      last_passes_log2 = ctx_info_q[c].shape[2'(nt-3'd1)].passes_log2;
+      eligible[c] = ready_q[c] & ~issued_q[c];
+      if (take && cand_q.ctx == TrCtxW'(c)) begin
+        eligible[c][cand_q.step] = 1'b0;
+      end
+      if (!(ctx_valid_q[c] && ctx_head_ok_q[c] && ctx_thr_ok_q[c])) begin
+        eligible[c] = '0;
+      end
+      if (!(TrCtxW'(c) == last_ptr_q && (32'(1) << last_passes_log2) > 32'(space_next))) begin
+        eligible[c] = eligible[c] & ~step_lasts(nt);
+      end
+      ctx_eligible[c] = |eligible[c];
+    end
+  end
+
+  // Take the oldest context, then its lowest step
+  always_comb begin
+    logic [TrContexts-1:0] younger;
+    logic [TrContexts-1:0] order_mask;
+    younger = ctx_eligible & ~((TrContexts'(1) << tail_q) - 1'b1);
+    order_mask = (younger != '0) ? younger : ctx_eligible;
+    found = ctx_eligible != '0;
+    pick_ctx = '0;
+    for (int c = TrContexts - 1; c >= 0; c--) begin
+      if (order_mask[c]) pick_ctx = TrCtxW'(c);
+    end
+    pick_step = '0;
+    for (int s = TrSteps - 1; s >= 0; s--) begin
+      if (eligible[pick_ctx][s]) pick_step = TrStepW'(s);
+    end
+  end
+
+  always_comb begin
+    logic [1:0] depth;
+    pick.ctx = pick_ctx;
+    pick.step = pick_step;
+    pick.nt = ctx_info_q[pick_ctx].nt;
+    pick.modulation = ctx_info_q[pick_ctx].modulation;
+    depth = step_info(pick.nt, pick_step).depth;
+    pick.last = step_info(pick.nt, pick_step).last;
+    pick.pass_last = TrPassW'((1 << ctx_info_q[pick_ctx].shape[depth].passes_log2) - 1);
+  end
+
+  // Build the first pass of the step taken
+  always_comb begin
+    ctx_info_t info;
+    logic [OrderW-1:0] order;
+    logic [MetricW-1:0] first_thr;
+    logic [MetricW-1:0] second_thr;
+    info = ctx_info_q[cand_q.ctx];
+    cand_token = '0;
+    cand_token.first = 1'b1;
+    cand_token.info = step_info(info.nt, cand_q.step);
+    cand_token.meta.ctx = cand_q.ctx;
+    cand_token.meta.step = cand_q.step;
+    cand_token.meta.nt = info.nt;
+    cand_token.meta.modulation = info.modulation;
+    cand_token.meta.ulog2 = info.ulog2;
+    cand_token.shape = info.shape[cand_token.info.depth];
+    cand_token.purge_en = info.purge_en;
+    order = cand_token.info.order;
+    first_thr = ctx_thr_q[cand_q.ctx][order];
+    second_thr = ctx_thr_q[cand_q.ctx][order|OrderW'(1)];
+    cand_token.threshold = (cand_token.info.shared && second_thr > first_thr) ? second_thr :
+        first_thr;
+    cand_token.last = cand_q.pass_last == '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q    <= 1'b0;
+      cand_valid_q <= 1'b0;
+      space_q      <= '0;
+    end else begin
+      if (choose) begin
+        a_valid_q <= take;
+      end
+      cand_valid_q <= found;
+      space_q <= (space != '0) ? space - 3'd1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cand_q <= pick;
+    if (choose) begin
+      a_q <= cand_token;
+      a_pass_last_q <= cand_q.pass_last;
+    end else begin
+      a_q.pass  <= a_q.pass + 1'b1;
+      a_q.first <= 1'b0;
+      a_q.last  <= (a_q.pass + 1'b1) == a_pass_last_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context bookkeeping
+  // ---------------------------------------------------------------------------
+
+  logic pick_last;
+  logic [TrSteps-1:0] set_children;
+
+  assign pick_last = take && cand_q.last;
+  assign set_children = step_children(set_meta_i.nt, set_meta_i.step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q   <= '0;
+      ctx_head_ok_q <= '0;
+      ctx_thr_ok_q  <= '0;
+      ready_q       <= '0;
+      issued_q      <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      last_ptr_q    <= '0;
+      last_count_q  <= '0;
+    end else begin
+      if (start) begin
+        ctx_valid_q[head_q]   <= 1'b1;
+        ctx_head_ok_q[head_q] <= 1'b0;
+        ctx_thr_ok_q[head_q]  <= 1'b0;
+        ready_q[head_q]       <= step_roots(re_nt);
+        issued_q[head_q]      <= '0;
+        head_q                <= head_q + 1'b1;
+      end
+      if (intake_done) begin
+        ctx_head_ok_q[intake_ctx_q] <= 1'b1;
+      end
+      if (thr_done) begin
+        ctx_thr_ok_q[thr_ctx] <= 1'b1;
+      end
+      if (take) begin
+        issued_q[cand_q.ctx][cand_q.step] <= 1'b1;
+      end
+      if (set_valid_i) begin
+        ready_q[set_meta_i.ctx] <= ready_q[set_meta_i.ctx] | set_children;
+      end
+      if (pick_last) begin
+        if (last_count_q + 3'd1 == cand_q.nt) begin
+          last_count_q <= '0;
+          last_ptr_q   <= last_ptr_q + 1'b1;
+        end else begin
+          last_count_q <= last_count_q + 3'd1;
+        end
+      end
+      if (release_i) begin
+        ctx_valid_q[tail_q] <= 1'b0;
+        tail_q <= tail_q + 1'b1;
+      end
+      count_q <= count_q + CountW'(start) - CountW'(release_i);
+    end
+  end
+
+  // Derive the search shape from the held job fields, off the input path
+  always_ff @(posedge clk_i) begin
+    if (intake_q && intake_pair_q == '0) begin
+      ctx_info_q[intake_ctx_q] <=
+          build_info(hold_q.nt, hold_q.modulation, hold_q.purge_en, hold_q.u, hold_q.p);
+    end
+    if (start) begin
+      ctx_llr_q[head_q].tok <= re_i.sol.re.tok;
+      ctx_llr_q[head_q].clip <= re_i.sol.re.clip;
+      ctx_llr_q[head_q].poisoned <= re_i.sol.re.poisoned;
+      ctx_llr_q[head_q].erase <= re_i.sol.erase;
+      ctx_llr_q[head_q].k_out <= re_i.sol.gconst.k_out;
+    end
+    if (thr_done) begin
+      ctx_thr_q[thr_ctx] <= thr_value;
+    end
+  end
+
+  assign llr_ctx_o = ctx_llr_q;
+
+  // ---------------------------------------------------------------------------
+  // Memories of the contexts
+  // ---------------------------------------------------------------------------
+
+  logic read_first_q;
+  logic read_set_q;
+  vol_tr_head_t [1:0] head_rdata;
+  cost_t cost_rdata;
+  vol_tr_lane_set_t set_rdata;
+
+  // Register the read enables, which fan out to every macro of the memories
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_first_q <= 1'b0;
+      read_set_q   <= 1'b0;
+    end else begin
+      read_first_q <= take;
+      read_set_q   <= take && cand_token.info.depth != 2'd0;
+    end
+  end
+
+  vol_ram_1r1w #(
+      .Width(HeadW),
+      .Depth(TrContexts * 8)
+  ) u_head_ram (
+      .clk_i  (clk_i),
+      .we_i   (intake_q),
+      .waddr_i(HeadAddrW'({intake_ctx_q, intake_pair_q})),
+      .wdata_i(head_wdata),
+      .re_i   (read_first_q),
+      .raddr_i(HeadAddrW'({a_q.meta.ctx, a_q.meta.step[TrStepW-1:1]})),
+      .rdata_o(head_rdata)
+  );
+
+  vol_ram_1r1w #(
+      .Width(CostW),
+      .Depth(TrContexts * MaxLayers)
+  ) u_cost_ram (
+      .clk_i  (clk_i),
+      .we_i   (intake_q && intake_pair_q < TrPairW'(MaxLayers)),
+      .waddr_i(CostAddrW'({intake_ctx_q, intake_pair_q[LayerW-1:0]})),
+      .wdata_i(cost_wdata),
+      .re_i   (read_first_q),
+      .raddr_i(CostAddrW'({a_q.meta.ctx, a_q.info.layer})),
+      .rdata_o(cost_rdata)
+  );
+
+  vol_ram_1r1w #(
+      .Width(LaneSetW),
+      .Depth(TrContexts * TrSets)
+  ) u_set_ram (
+      .clk_i  (clk_i),
+      .we_i   (set_valid_i),
+      .waddr_i(SetAddrW'({set_meta_i.ctx, set_meta_i.step[TrSetW-1:0]})),
+      .wdata_i(set_i),
+      .re_i   (read_set_q),
+      .raddr_i(SetAddrW'({a_q.meta.ctx, a_q.info.parent[TrSetW-1:0]})),
+      .rdata_o(set_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage B: take the step's memory words
+  // ---------------------------------------------------------------------------
+
+  logic b_valid_q;
+  token_t b_q;
+  vol_tr_head_t [1:0] head_buf_q;
+  cost_t cost_buf_q;
+  vol_tr_lane_set_t set_buf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_q <= a_q;
+    if (b_valid_q && b_q.first) begin
+      head_buf_q <= head_rdata;
+      cost_buf_q <= cost_rdata;
+      set_buf_q  <= set_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage C: level table, slots and lane positions
+  // ---------------------------------------------------------------------------
+
+  logic c_valid_q;
+  token_t c_q;
+  logic [MaxLevels-1:0][ProdW-1:0] ltab_q;
+  logic [1:0][CW-1:0] target_q;
+  cost_t cost_q;
+  slot_t [TrSlots-1:0] slot_q;
+  lane_pos_t [Lanes-1:0] pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= b_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    c_q <= b_q;
+  end
+
+  // Multiply the diagonal entry by every amplitude and pick the slots' lane parts
+  always_ff @(posedge clk_i) begin
+    logic signed [WideW-1:0] product;
+    if (c_valid_q && c_q.first) begin
+      for (int j = 0; j < MaxLevels; j++) begin
+        product = $signed(head_buf_q[c_q.meta.step[0]].l_diag) *
+            level_amp(LevelW'(j), c_q.meta.modulation);
+        ltab_q[j] <= (5'(j) < levels_per_axis(c_q.meta.modulation)) ? ProdW'(product) : '0;
+      end
+      target_q <= head_buf_q[c_q.meta.step[0]].c;
+      cost_q   <= cost_buf_q;
+      for (int k = 0; k < TrSlots; k++) begin
+        if (c_q.info.depth == 2'd0) begin
+          slot_q[k].present <= k == 0;
+          slot_q[k].metric  <= '0;
+          slot_q[k].part    <= '0;
+        end else begin
+          slot_q[k].present <= set_buf_q[k].present;
+          slot_q[k].metric  <= set_buf_q[k].metric;
+          slot_q[k].part    <= set_buf_q[k].part[c_q.info.part_src];
+        end
+      end
+    end
+  end
+
+  // Place every lane of the pass
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      pos_q[lane] <= lane_position(
+          {
+            c_q.pass, LanesLog2'(lane)
+          },
+          c_q.info.last,
+          c_q.meta.modulation,
+          c_q.meta.ulog2,
+          c_q.shape.slots_log2
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage D: lane inputs and pass headers, to the lanes from stage E
+  // ---------------------------------------------------------------------------
+
+  logic d_valid_q;
+  token_t d_q;
+  logic e_valid_q;
+  // The pass index and step table of a pass stop here
+  // verilator lint_off UNUSEDSIGNAL
+  token_t e_q;
+  // verilator lint_on UNUSEDSIGNAL
+  vol_pass_t pass_q;
+  vol_lane_in_t [Lanes-1:0] lane_q;
+  logic [Lanes-1:0] absent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+    end else begin
+      d_valid_q <= c_valid_q;
+      e_valid_q <= d_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_t slot;
+    logic  present;
+    d_q <= c_q;
+    e_q <= d_q;
+    pass_q <= '0;
+    pass_q.slot <= 4'(d_q.meta.ctx);
+    pass_q.order <= d_q.info.order;
+    pass_q.ref_layer <= d_q.info.layer;
+    pass_q.depth <= d_q.info.depth;
+    pass_q.pass <= 4'(d_q.pass);
+    pass_q.c <= target_q;
+    pass_q.ltab <= ltab_q;
+    pass_q.cost <= cost_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      slot = slot_q[pos_q[lane].slot];
+      present = pos_q[lane].in_range && slot.present;
+      lane_q[lane].valid <= present;
+      lane_q[lane].lev_i <= pos_q[lane].level[0];
+      lane_q[lane].lev_q <= pos_q[lane].level[1];
+      lane_q[lane].parent <= slot.metric;
+      lane_q[lane].part <= slot.part;
+      absent_q[lane] <= !present;
+    end
+  end
+
+  assign pass_valid_o = e_valid_q;
+  assign pass_o = pass_q;
+  assign lane_o = lane_q;
+  assign absent_o = absent_q;
+  assign last_depth_o = e_q.info.last;
+  assign meta_o = e_q.meta;
+
+  always_comb begin
+    sel_head_o = '0;
+    sel_head_o.first = e_q.first;
+    sel_head_o.last = e_q.last;
+    sel_head_o.block_log2 = 4'(e_q.shape.slots_log2) + mod_log2(e_q.meta.modulation) -
+        4'(e_q.meta.ulog2);
+    sel_head_o.pd = e_q.shape.pd;
+    sel_head_o.states = 5'(1 << e_q.meta.ulog2);
+    sel_head_o.purge_en = e_q.purge_en;
+    sel_head_o.threshold = e_q.threshold;
+    last_head_o = '0;
+    last_head_o.first = e_q.first;
+    last_head_o.last = e_q.last;
+    last_head_o.modulation = e_q.meta.modulation;
+    last_head_o.states = 5'(1 << e_q.meta.ulog2);
+    last_head_o.purge_en = e_q.purge_en;
+    last_head_o.threshold = e_q.threshold;
+  end
+
+`ifndef SYNTHESIS
+  // Input stream holds until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_valid_i && !re_ready_o |=> re_valid_i &&
+                   $stable(
+      re_i
+  ))
+  else $error("vol_trellis_drive: RE changed while waiting");
+
+  // Only trellis REs of a legal shape
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> re_i.sol.re.tok.job.mode ==
+                   ModeTrellis && re_nt >= 3'd1 && re_nt <= 3'd4 && re_i.sol.re.tok.job.u != '0 &&
+                   re_i.sol.re.tok.job.p != '0 &&
+                   32'(re_i.sol.re.tok.job.u) * 32'(re_i.sol.re.tok.job.p) <= TrSlots)
+  else $error("vol_trellis_drive: RE outside the trellis shapes");
+
+  // Contexts never overflow and start with credit
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Flight)
+  else $error("vol_trellis_drive: context overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !ctx_valid_q[head_q])
+  else $error("vol_trellis_drive: context reused while live");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> ctx_valid_q[tail_q] &&
+                   count_q != '0)
+  else $error("vol_trellis_drive: release without a context");
+
+  // A step is issued once, after its parent's survivors are stored
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |->
+                   !issued_q[cand_q.ctx][cand_q.step] && ready_q[cand_q.ctx][cand_q.step] &&
+                   ctx_valid_q[cand_q.ctx])
+  else $error("vol_trellis_drive: step issued twice");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |->
+                   ctx_valid_q[set_meta_i.ctx] && (ready_q[set_meta_i.ctx] & set_children) == '0)
+  else $error("vol_trellis_drive: survivors stored twice");
+
+  // Passes of a step leave on consecutive cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_valid_q && !a_pass_end |=> a_valid_q &&
+                   !a_q.first)
+  else $error("vol_trellis_drive: step passes broken up");
+`endif
+
+endmodule
