@@ -14,6 +14,9 @@ rtl/vol_dma_rd.sv
 rtl/vol_dma_wr.sv
 rtl/vol_dma.sv
 rtl/vol_ingest_float.sv
+rtl/vol_ingest_mul.sv
+rtl/vol_ingest_whiten.sv
+rtl/vol_ingest_apply.sv
 rtl/vol_ingest.sv
 rtl/vol_gram_prep.sv
 rtl/vol_gram_mf.sv

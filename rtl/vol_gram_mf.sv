@@ -21,10 +21,10 @@ module vol_gram_mf
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned LowW = 11;
-  localparam int unsigned PartLowW = LowW + 1 + SampleW;
+  localparam int unsigned PartLowW = LowW + 1 + WhitenW;
   localparam int unsigned HighW = HsW - LowW;
-  localparam int unsigned PartHighW = HighW + SampleW;
-  localparam int unsigned MfProdW = HsW + SampleW;
+  localparam int unsigned PartHighW = HighW + WhitenW;
+  localparam int unsigned MfProdW = HsW + WhitenW;
   localparam int unsigned AntSumW = MfProdW + 1;
   localparam int unsigned SumW = MfProdW + 3;
   localparam int unsigned ShiftedW = SumW + 7;
@@ -54,12 +54,12 @@ module vol_gram_mf
 
   // Multiply y by the low and high parts of Hs
   function automatic logic signed [PartLowW-1:0] low_product(logic [LowW-1:0] hs,
-                                                             logic [SampleW-1:0] y);
+                                                             logic [WhitenW-1:0] y);
     return PartLowW'($signed({1'b0, hs}) * $signed(y));
   endfunction
 
   function automatic logic signed [PartHighW-1:0] high_product(logic [HighW-1:0] hs,
-                                                               logic [SampleW-1:0] y);
+                                                               logic [WhitenW-1:0] y);
     return PartHighW'($signed(hs) * $signed(y));
   endfunction
 
@@ -149,7 +149,7 @@ module vol_gram_mf
   end
 
   // Multiply conj(Hs) by y. Hs is split at bit 11, so no multiplier is wider
-  // than 12 x 16 at the slow corner.
+  // than 12 x 24 at the slow corner.
   logic mul_valid_q;
   logic [SlotW-1:0] mul_slot_q;
   logic [LayerW-1:0] mul_layer_q;
@@ -173,8 +173,8 @@ module vol_gram_mf
       for (int r = 0; r < MaxAnt; r++) begin
         logic [HsW-1:0] hs_i;
         logic [HsW-1:0] hs_q;
-        logic [SampleW-1:0] y_i;
-        logic [SampleW-1:0] y_q;
+        logic [WhitenW-1:0] y_i;
+        logic [WhitenW-1:0] y_q;
         logic active;
         active = (r < int'(cur.re.tok.job.nr)) && (int'(layer) < int'(cur.re.tok.job.nt));
         hs_i = active ? cur.entry.hs[r][layer][0] : '0;

@@ -28,7 +28,7 @@ module vol_gram_prep
 );
 
   localparam int unsigned CqW = 16;
-  localparam int unsigned ScaleProdW = SampleW + CqW + 1;
+  localparam int unsigned ScaleProdW = WhitenW + CqW + 1;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned PairShift = 2 * HsFrac - GFrac;
   localparam int unsigned LowW = 11;
@@ -251,7 +251,7 @@ module vol_gram_prep
   logic slot_busy_q;
   logic [SlotCntW-1:0] cyc_q;
   logic [SlotCntW-1:0] slot_len_q;
-  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][SampleW-1:0] raw_q;
+  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][WhitenW-1:0] raw_q;
   logic [CqW-1:0] slot_cq_q;
   logic [ShiftW-1:0] slot_shift_q;
   logic [2:0] slot_nt_q;

@@ -55,13 +55,29 @@ module vol_ingest
     logic [ExpW-1:0] exp_ch;
     logic [MaxSym-1:0][ExpW-1:0] exp_sym;
     logic [14:0] clip_level;
+    vol_whiten_t coef;
   } group_ctx_t;
+
+  // Fields that pass the whitening beside an estimate or an RE
+  typedef struct packed {
+    logic half;
+    logic [EstIdxW-1:0] est;
+    logic last;
+    logic poisoned;
+  } est_tag_t;
+
+  typedef struct packed {
+    vol_re_tok_t tok;
+    logic clip;
+    logic poisoned;
+  } re_tag_t;
 
   typedef enum logic [2:0] {
     PrepIdle,
     PrepRecord,
     PrepNoise,
     PrepNormalize,
+    PrepWhiten,
     PrepHeader
   } prep_state_e;
 
@@ -77,10 +93,7 @@ module vol_ingest
   logic rec_half_q;
   logic [DataW-1:0] rec_low_q;
   logic rec_poisoned_q;
-  // The off-diagonal covariance feeds the whitening, which is not built
-  // verilator lint_off UNUSEDSIGNAL
   vol_grp_rec_t rec_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic [NoiseW-1:0] noise_q;
   logic signed [7:0] noise_frac_q;
   logic [N0MantW-1:0] n0_m_q;
@@ -181,12 +194,15 @@ module vol_ingest
   logic hdr_fire;
   logic est_fire;
   logic est_end;
+  logic est_raw_valid;
+  logic est_raw_ready;
+  logic whiten_start_ready;
 
   assign prep_ready_o = (prep_state_q == PrepIdle) && !ctx_full;
   assign grp_ready_o  = (prep_state_q == PrepRecord);
   assign hdr_fire     = hdr_valid_o && hdr_ready_i;
   assign ctx_push     = hdr_fire;
-  assign est_fire     = est_valid_o && est_ready_i;
+  assign est_fire     = est_raw_valid && est_raw_ready;
   assign est_end      = est_fire && (est_count_q == est_n_q - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,10 +236,15 @@ module vol_ingest
         end
         PrepNormalize: begin
           clamp_q <= below_floor;
-          prep_state_q <= PrepHeader;
+          prep_state_q <= PrepWhiten;
+        end
+        PrepWhiten: begin
+          if (whiten_start_ready) begin
+            prep_state_q <= PrepHeader;
+          end
         end
         PrepHeader: begin
-          if (hdr_ready_i && !est_busy_q) begin
+          if (hdr_fire) begin
             prep_state_q <= PrepIdle;
           end
         end
@@ -251,8 +272,46 @@ module vol_ingest
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Preparation: whitening matrix
+  // ---------------------------------------------------------------------------
+
+  logic whiten_done;
+  logic whiten_floored;
+  vol_whiten_t whiten_coef;
+  vol_whiten_t est_coef_q;
+
+  vol_ingest_whiten #(
+      .Cfg(Cfg)
+  ) u_whiten (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(prep_state_q == PrepWhiten),
+      .start_ready_o(whiten_start_ready),
+      .cov_diag_i   (rec_q.cov_diag),
+      .cov_off_i    (rec_q.cov_off),
+      .exp_ch_i     (rec_q.exp_ch),
+      .exp_cov_i    (rec_q.exp_cov),
+      .nr_i         (cmd_q.job.nr),
+      .n0_m_i       (n0_m_q),
+      .n0_e_i       (n0_e_q),
+      .clamp_i      (clamp_q),
+      .delta_i      (cmd_q.glob.delta),
+      .done_valid_o (whiten_done),
+      .done_ready_i (hdr_fire),
+      .w_o          (whiten_coef),
+      .floored_o    (whiten_floored)
+  );
+
+  // Keep the matrix of the group whose estimates stream
+  always_ff @(posedge clk_i) begin
+    if (hdr_fire) begin
+      est_coef_q <= whiten_coef;
+    end
+  end
+
   // Emit the group header
-  assign hdr_valid_o = (prep_state_q == PrepHeader) && !est_busy_q;
+  assign hdr_valid_o = (prep_state_q == PrepHeader) && !est_busy_q && whiten_done;
 
   always_comb begin
     hdr_o = '0;
@@ -271,8 +330,8 @@ module vol_ingest
   // Report a clamped group
   assign clamp_valid_o  = hdr_fire && clamp_q;
   assign clamp_jseq_o   = cmd_q.job.jseq;
-  assign whiten_valid_o = 1'b0;
-  assign whiten_jseq_o  = '0;
+  assign whiten_valid_o = hdr_fire && whiten_floored;
+  assign whiten_jseq_o  = cmd_q.job.jseq;
 
   // ---------------------------------------------------------------------------
   // Preparation: channel estimates
@@ -281,6 +340,8 @@ module vol_ingest
   logic wide_entry;
   logic est_ready_slot;
   logic [2*DataW-1:0] entry_bytes;
+  est_tag_t est_raw_tag;
+  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][SampleW-1:0] est_raw_h;
 
   // Take over the estimate count of a group at its header
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,7 +359,7 @@ module vol_ingest
       est_nt_q    <= cmd_q.job.nt;
       est_nr_q    <= cmd_q.job.nr;
       est_count_q <= '0;
-    end else if (est_valid_o && est_ready_i) begin
+    end else if (est_fire) begin
       est_busy_q  <= !est_end;
       est_count_q <= est_count_q + 1'b1;
     end
@@ -309,8 +370,8 @@ module vol_ingest
   assign entry_bytes = wide_entry ? {ch_i.data, ch_low_q} : {{DataW{1'b0}}, ch_i.data};
 
   // Take the first half of a wide entry, pass the last through
-  assign ch_ready_o = est_ready_slot && ((wide_entry && !ch_second_q) || est_ready_i);
-  assign est_valid_o = est_ready_slot && ch_valid_i && (!wide_entry || ch_second_q);
+  assign ch_ready_o = est_ready_slot && ((wide_entry && !ch_second_q) || est_raw_ready);
+  assign est_raw_valid = est_ready_slot && ch_valid_i && (!wide_entry || ch_second_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,20 +396,48 @@ module vol_ingest
 
   // Place h(r,l) from byte (l NR + r) 4
   always_comb begin
-    est_o = '0;
-    est_o.half = est_half_q;
-    est_o.est = est_count_q;
-    est_o.last = (est_count_q == est_n_q - 1'b1);
-    est_o.poisoned = ch_i.poisoned | ch_poisoned_q;
+    est_raw_tag = '0;
+    est_raw_tag.half = est_half_q;
+    est_raw_tag.est = est_count_q;
+    est_raw_tag.last = (est_count_q == est_n_q - 1'b1);
+    est_raw_tag.poisoned = ch_i.poisoned | ch_poisoned_q;
+    est_raw_h = '0;
     for (int l = 0; l < MaxLayers; l++) begin
       for (int r = 0; r < MaxAnt; r++) begin
         if (l < int'(est_nt_q) && r < int'(est_nr_q)) begin
-          est_o.h[r][l][0] = entry_bytes[32*(l*int'(est_nr_q)+r)+:16];
-          est_o.h[r][l][1] = entry_bytes[32*(l*int'(est_nr_q)+r)+16+:16];
+          est_raw_h[r][l][0] = entry_bytes[32*(l*int'(est_nr_q)+r)+:16];
+          est_raw_h[r][l][1] = entry_bytes[32*(l*int'(est_nr_q)+r)+16+:16];
         end
       end
     end
   end
+
+  // Whiten each channel column
+  est_tag_t est_out_tag;
+
+  vol_ingest_apply #(
+      .Cols (MaxLayers),
+      .Lanes(2),
+      .tag_t(est_tag_t)
+  ) u_apply_est (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (est_raw_valid),
+      .in_ready_o (est_raw_ready),
+      .coef_i     (est_coef_q),
+      .x_i        (est_raw_h),
+      .cols_i     (est_nt_q),
+      .tag_i      (est_raw_tag),
+      .out_valid_o(est_valid_o),
+      .out_ready_i(est_ready_i),
+      .x_o        (est_o.h),
+      .tag_o      (est_out_tag)
+  );
+
+  assign est_o.half = est_out_tag.half;
+  assign est_o.est = est_out_tag.est;
+  assign est_o.last = est_out_tag.last;
+  assign est_o.poisoned = est_out_tag.poisoned;
 
   // ---------------------------------------------------------------------------
   // Group contexts, pushed at preparation and taken by the first RE
@@ -384,7 +473,8 @@ module vol_ingest
       ctx_mem[ctx_wr_q] <= '{
           exp_ch: rec_q.exp_ch,
           exp_sym: rec_q.exp_sym,
-          clip_level: cmd_q.glob.clip_level
+          clip_level: cmd_q.glob.clip_level,
+          coef: whiten_coef
       };
     end
   end
@@ -416,7 +506,8 @@ module vol_ingest
 
   // Shift each component by the exponent difference
   logic signed [ExpW:0] shift;
-  vol_re_t re_next;
+  re_tag_t re_next;
+  logic [MaxAnt-1:0][0:0][1:0][SampleW-1:0] aligned;
   logic clip_next;
 
   assign shift = $signed({1'b0, ctx_now.exp_sym[tok_i.sym]}) - $signed({1'b0, ctx_now.exp_ch});
@@ -425,6 +516,7 @@ module vol_ingest
     re_next = '0;
     re_next.tok = tok_i;
     re_next.poisoned = y_i.poisoned;
+    aligned = '0;
     clip_next = 1'b0;
     for (int r = 0; r < MaxAnt; r++) begin
       for (int c = 0; c < 2; c++) begin
@@ -441,13 +533,13 @@ module vol_ingest
         end
         if (r < int'(tok_i.job.nr)) begin
           if (wide > (SampleW + 16)'(32767)) begin
-            re_next.y[r][c] = 16'sh7fff;
+            aligned[r][0][c] = 16'sh7fff;
             clip_next = 1'b1;
           end else if (wide < -(SampleW + 16)'(32768)) begin
-            re_next.y[r][c] = 16'sh8000;
+            aligned[r][0][c] = 16'sh8000;
             clip_next = 1'b1;
           end else begin
-            re_next.y[r][c] = wide[SampleW-1:0];
+            aligned[r][0][c] = wide[SampleW-1:0];
           end
           if (magnitude >= (SampleW + 1)'(ctx_now.clip_level)) begin
             clip_next = 1'b1;
@@ -458,31 +550,41 @@ module vol_ingest
     re_next.clip = clip_next;
   end
 
-  // Register the RE
-  logic re_valid_q;
-  vol_re_t re_q;
+  // Whiten the aligned samples with the matrix of the RE's group
+  re_tag_t re_out_tag;
+  logic [MaxAnt-1:0][0:0][1:0][WhitenW-1:0] whitened;
 
-  assign stage_ready = !re_valid_q || re_ready_i;
-  assign re_valid_o = re_valid_q;
-  assign re_o = re_q;
+  vol_ingest_apply #(
+      .Cols (1),
+      .Lanes(1),
+      .tag_t(re_tag_t)
+  ) u_apply_re (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (join_valid),
+      .in_ready_o (stage_ready),
+      .coef_i     (ctx_now.coef),
+      .x_i        (aligned),
+      .cols_i     (3'd1),
+      .tag_i      (re_next),
+      .out_valid_o(re_valid_o),
+      .out_ready_i(re_ready_i),
+      .x_o        (whitened),
+      .tag_o      (re_out_tag)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      re_valid_q <= 1'b0;
-    end else if (stage_ready) begin
-      re_valid_q <= join_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_ready && join_valid) begin
-      re_q <= re_next;
+  always_comb begin
+    re_o.tok = re_out_tag.tok;
+    re_o.clip = re_out_tag.clip;
+    re_o.poisoned = re_out_tag.poisoned;
+    for (int r = 0; r < MaxAnt; r++) begin
+      re_o.y[r] = whitened[r][0];
     end
   end
 
   // Report clipped REs
-  assign clip_valid_o = re_valid_q && re_ready_i && re_q.clip;
-  assign clip_jseq_o  = re_q.tok.job.jseq;
+  assign clip_valid_o = re_valid_o && re_ready_i && re_o.clip;
+  assign clip_jseq_o  = re_o.tok.job.jseq;
 
 `ifndef SYNTHESIS
   // Hold streams stable while stalled

@@ -129,6 +129,10 @@ package vol_pkg;
   localparam int unsigned N0FloorW = 24;  // U16.8
   localparam int unsigned DeltaW = 16;  // U0.16 covariance loading
   localparam int unsigned PivotFloorW = 16;  // U8.8
+  localparam int unsigned WhitenW = 24;  // S24.0 whitened channel and sample, per part
+  localparam int unsigned WhitenCoefW = 30;  // S16.14 whitening matrix entry, per part
+  localparam int unsigned WhitenFrac = 14;
+  localparam int unsigned WhitenEntries = 10;  // lower triangle of 4 x 4, row by row
 
   // Hardware minimums of the robustness registers
   localparam logic [N0FloorW-1:0] N0FloorMin = 24'h040000;
@@ -517,6 +521,9 @@ package vol_pkg;
 
   typedef logic [1:0][SampleW-1:0] vol_cplx16_t;  // [1] Q, [0] I
 
+  // Whitening matrix of one group, entry r (r + 1) / 2 + s holds W(r,s)
+  typedef logic [WhitenEntries-1:0][1:0][WhitenCoefW-1:0] vol_whiten_t;
+
   // Prep command, seq to ingest: one group into one chbuf half
   typedef struct packed {
     vol_jobinfo_t job;
@@ -547,7 +554,7 @@ package vol_pkg;
     logic [EstIdxW-1:0] est;
     logic last;  // last estimate of the group
     logic poisoned;
-    logic [MaxAnt-1:0][MaxLayers-1:0][1:0][SampleW-1:0] h;  // [r][l][IQ]
+    logic [MaxAnt-1:0][MaxLayers-1:0][1:0][WhitenW-1:0] h;  // [r][l][IQ], whitened
   } vol_est_raw_t;
 
   // Scaled channel and loaded Gram, gram to chol
@@ -629,7 +636,7 @@ package vol_pkg;
     vol_re_tok_t tok;
     logic clip;
     logic poisoned;
-    logic [MaxAnt-1:0][1:0][SampleW-1:0] y;  // aligned to the channel exponent
+    logic [MaxAnt-1:0][1:0][WhitenW-1:0] y;  // aligned to the channel exponent, whitened
   } vol_re_t;
 
   // RE with its chbuf entry and group constants
