@@ -2,10 +2,11 @@
 
 MODEL_BUILD := $(BUILD)/model
 comma := ,
-UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf
+UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf \
+	tb_whiten
 UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_outer_points tb_malformed_timing tb_trellis_jobs \
-	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim
+	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten
 ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status
@@ -61,6 +62,7 @@ $(eval $(call bench,tb_chbuf,dv/unit/chbuf/tb_chbuf.f,tb_chbuf,,))
 $(eval $(call bench,tb_trellis,dv/unit/trellis/tb_trellis.f,tb_trellis,$(MODEL_DPI_C),))
 $(eval $(call bench,tb_trellis64,dv/unit/trellis/tb_trellis.f,tb_trellis,$(MODEL_DPI_C),-GLayout=1))
 $(eval $(call bench,tb_select,dv/unit/select/tb_select.f,tb_select,,,+seed=$(SEED)))
+$(eval $(call bench,tb_whiten,dv/unit/whiten/tb_whiten.f,tb_whiten,,))
 $(eval $(call bench,tb_select64,dv/unit/select/tb_select.f,tb_select,,-GLayout=1,+seed=$(SEED)))
 
 # Accuracy of the factors against double precision, from the Verilator run's dump
@@ -113,11 +115,15 @@ t-tb-trellis-invariant: $(LOGS)/expected.txt
 t-tb-trellis-throughput: $(LOGS)/expected.txt
 	$(call run_test,tb_trellis_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_throughput))
 
+t-tb-whiten: $(LOGS)/expected.txt
+	$(call run_test,tb_whiten,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=whiten))
+
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
 test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-outer-points t-tb-malformed-timing \
-	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim
+	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \
+	t-tb-whiten
 
 # The top-level testbench in Verilator, outside make test because the C++
 # build of the whole design takes about 20 minutes on eight cores

@@ -1779,6 +1779,874 @@ static void test_linear(void)
   test_linear_events();
 }
 
+/* Noise whitening */
+
+#define WHITEN_ONE 16384.0
+
+/* Group covariance as the group record holds it */
+typedef struct {
+  int nr;
+  int e_h;
+  int e_r;
+  uint16_t diag[VOL_MAX_ANT];
+  vol_cplx_t off[6];
+} cov_record_t;
+
+static int cov_index(int r, int s)
+{
+  return r * (7 - r) / 2 + s - r - 1;
+}
+
+/* Entry R[r][s] of a record in squared channel LSBs */
+static void cov_entry(const cov_record_t *c, int r, int s, double out[2])
+{
+  double scale = ldexp(1.0, c->e_r - 2 * c->e_h);
+  if (r == s) {
+    out[0] = scale * c->diag[r];
+    out[1] = 0.0;
+  } else if (r < s) {
+    out[0] = scale * (double)c->off[cov_index(r, s)].re;
+    out[1] = scale * (double)c->off[cov_index(r, s)].im;
+  } else {
+    out[0] = scale * (double)c->off[cov_index(s, r)].re;
+    out[1] = -scale * (double)c->off[cov_index(s, r)].im;
+  }
+}
+
+/* Round a Hermitian matrix (squared channel LSBs) into a record whose largest mantissa is about max_mant */
+static void cov_from_matrix(double m[4][4][2], int nr, int e_h, double max_mant, cov_record_t *c)
+{
+  double largest = 0.0;
+  double scale;
+  int r;
+  int s;
+
+  memset(c, 0, sizeof(*c));
+  c->nr = nr;
+  c->e_h = e_h;
+  for (r = 0; r < nr; r++) {
+    for (s = 0; s < nr; s++) {
+      double x = fabs(m[r][s][0]) > fabs(m[r][s][1]) ? fabs(m[r][s][0]) : fabs(m[r][s][1]);
+      largest = x > largest ? x : largest;
+    }
+  }
+  c->e_r = 0;
+  while (c->e_r < 15 && largest * ldexp(1.0, 2 * e_h - c->e_r) > max_mant) {
+    c->e_r++;
+  }
+  scale = ldexp(1.0, 2 * e_h - c->e_r);
+  for (r = 0; r < nr; r++) {
+    double d = floor(m[r][r][0] * scale + 0.5);
+    c->diag[r] = (uint16_t)(d > 65535.0 ? 65535.0 : (d < 0.0 ? 0.0 : d));
+    for (s = r + 1; s < nr; s++) {
+      c->off[cov_index(r, s)].re = vol_sat((int64_t)floor(m[r][s][0] * scale + 0.5), 16);
+      c->off[cov_index(r, s)].im = vol_sat((int64_t)floor(m[r][s][1] * scale + 0.5), 16);
+    }
+  }
+}
+
+/* Random Hermitian matrix Q diag(lambda) Q^H times n0, with lambda uniform in [lo, hi] */
+static void cov_random(int nr, double n0, double lo, double hi, double m[4][4][2])
+{
+  double q[4][4][2];
+  double lambda[4];
+  int i;
+  int j;
+  int k;
+
+  /* Orthonormalize random complex columns */
+  for (j = 0; j < nr; j++) {
+    for (i = 0; i < nr; i++) {
+      q[i][j][0] = gauss();
+      q[i][j][1] = gauss();
+    }
+    for (k = 0; k < j; k++) {
+      double dot[2] = {0.0, 0.0};
+      for (i = 0; i < nr; i++) {
+        dot[0] += q[i][k][0] * q[i][j][0] + q[i][k][1] * q[i][j][1];
+        dot[1] += q[i][k][0] * q[i][j][1] - q[i][k][1] * q[i][j][0];
+      }
+      for (i = 0; i < nr; i++) {
+        q[i][j][0] -= dot[0] * q[i][k][0] - dot[1] * q[i][k][1];
+        q[i][j][1] -= dot[0] * q[i][k][1] + dot[1] * q[i][k][0];
+      }
+    }
+    {
+      double norm = 0.0;
+      for (i = 0; i < nr; i++) {
+        norm += q[i][j][0] * q[i][j][0] + q[i][j][1] * q[i][j][1];
+      }
+      norm = sqrt(norm);
+      for (i = 0; i < nr; i++) {
+        q[i][j][0] /= norm;
+        q[i][j][1] /= norm;
+      }
+    }
+    lambda[j] = lo + (hi - lo) * rand() / (double)RAND_MAX;
+  }
+
+  for (i = 0; i < nr; i++) {
+    for (j = 0; j < nr; j++) {
+      m[i][j][0] = 0.0;
+      m[i][j][1] = 0.0;
+      for (k = 0; k < nr; k++) {
+        m[i][j][0] += n0 * lambda[k] * (q[i][k][0] * q[j][k][0] + q[i][k][1] * q[j][k][1]);
+        m[i][j][1] += n0 * lambda[k] * (q[i][k][1] * q[j][k][0] - q[i][k][0] * q[j][k][1]);
+      }
+    }
+  }
+}
+
+/* Noise level and whitening matrix of a record, returns the floored flag */
+static int whiten_record(const cov_record_t *c, uint32_t n0_floor, uint32_t delta, vol_cplx_t w[4][4], double *n0,
+                         int *clamped)
+{
+  int64_t mant;
+  int exp;
+  int floored;
+  *clamped = vol_n0(c->diag, c->nr, c->e_h, c->e_r, n0_floor, &mant, &exp);
+  *n0 = ldexp((double)mant, 2 * exp - 14);
+  vol_whiten(c->diag, c->off, c->nr, c->e_h, c->e_r, mant, exp, *clamped, delta, w, &floored);
+  return floored;
+}
+
+/* Largest deviation of W from the identity in LSBs */
+static int64_t whiten_from_identity(const vol_cplx_t w[4][4], int nr)
+{
+  int64_t worst = 0;
+  int r;
+  int s;
+  for (r = 0; r < nr; r++) {
+    for (s = 0; s <= r; s++) {
+      int64_t re = w[r][s].re - (r == s ? 16384 : 0);
+      int64_t im = w[r][s].im;
+      re = re < 0 ? -re : re;
+      im = im < 0 ? -im : im;
+      worst = re > worst ? re : worst;
+      worst = im > worst ? im : worst;
+    }
+  }
+  return worst;
+}
+
+/* Exact whitening matrix of a record in double precision at the noise level n0, NaN entries when not PD */
+static void whiten_exact(const cov_record_t *c, double n0, double delta, double w[4][4][2])
+{
+  double l[4][4][2];
+  int i;
+  int j;
+  int k;
+
+  memset(l, 0, sizeof(l));
+  memset(w, 0, sizeof(double) * 32);
+  for (j = 0; j < c->nr; j++) {
+    double d[2];
+    cov_entry(c, j, j, d);
+    d[0] = d[0] / n0 + delta;
+    for (k = 0; k < j; k++) {
+      d[0] -= l[j][k][0] * l[j][k][0] + l[j][k][1] * l[j][k][1];
+    }
+    l[j][j][0] = sqrt(d[0]);
+    for (i = j + 1; i < c->nr; i++) {
+      double a[2];
+      cov_entry(c, i, j, a);
+      a[0] /= n0;
+      a[1] /= n0;
+      for (k = 0; k < j; k++) {
+        a[0] -= l[i][k][0] * l[j][k][0] + l[i][k][1] * l[j][k][1];
+        a[1] -= l[i][k][1] * l[j][k][0] - l[i][k][0] * l[j][k][1];
+      }
+      l[i][j][0] = a[0] / l[j][j][0];
+      l[i][j][1] = a[1] / l[j][j][0];
+    }
+  }
+  for (j = 0; j < c->nr; j++) {
+    w[j][j][0] = 1.0 / l[j][j][0];
+    for (i = j + 1; i < c->nr; i++) {
+      double acc[2] = {0.0, 0.0};
+      for (k = j; k < i; k++) {
+        acc[0] += l[i][k][0] * w[k][j][0] - l[i][k][1] * w[k][j][1];
+        acc[1] += l[i][k][0] * w[k][j][1] + l[i][k][1] * w[k][j][0];
+      }
+      w[i][j][0] = -acc[0] / l[i][i][0];
+      w[i][j][1] = -acc[1] / l[i][i][0];
+    }
+  }
+  for (i = 0; i < c->nr; i++) {
+    for (j = 0; j <= i; j++) {
+      w[i][j][0] *= sqrt(1.0 + delta);
+      w[i][j][1] *= sqrt(1.0 + delta);
+    }
+  }
+}
+
+/* Largest entry of |W R W^H / n0 - I| with the fixed-point W */
+static double whiten_residual(const cov_record_t *c, const vol_cplx_t w[4][4], double n0)
+{
+  double worst = 0.0;
+  int i;
+  int j;
+  int r;
+  int s;
+
+  for (i = 0; i < c->nr; i++) {
+    for (j = 0; j < c->nr; j++) {
+      double acc[2] = {0.0, 0.0};
+      double dev;
+      for (r = 0; r <= i; r++) {
+        for (s = 0; s <= j; s++) {
+          double rs[2];
+          double a[2];
+          double wr = w[i][r].re / WHITEN_ONE;
+          double wi = w[i][r].im / WHITEN_ONE;
+          double vr = w[j][s].re / WHITEN_ONE;
+          double vi = -w[j][s].im / WHITEN_ONE;
+          cov_entry(c, r, s, rs);
+          a[0] = wr * rs[0] - wi * rs[1];
+          a[1] = wr * rs[1] + wi * rs[0];
+          acc[0] += a[0] * vr - a[1] * vi;
+          acc[1] += a[0] * vi + a[1] * vr;
+        }
+      }
+      dev = hypot(acc[0] / n0 - (i == j ? 1.0 : 0.0), acc[1] / n0);
+      worst = dev > worst ? dev : worst;
+    }
+  }
+  return worst;
+}
+
+/* White and zero covariances give the identity */
+static void test_whiten_identity(void)
+{
+  static const int diag_values[] = {1024, 3000, 16384, 40000, 65535, 1};
+  static const uint32_t deltas[] = {16, 0x400, 0x4000, 0xFFFF};
+  int64_t worst_white = 0;
+  int64_t worst_zero = 0;
+  int white_floored = 0;
+  int zero_floored = 0;
+  int cases = 0;
+  int nr;
+  int e_h;
+  int e_r;
+  int i;
+  int d;
+  char what[128];
+
+  printf("whitening of white and zero covariances\n");
+  for (nr = 2; nr <= 4; nr++) {
+    for (d = 0; d < 4; d++) {
+      cov_record_t c;
+      vol_cplx_t w[4][4];
+      double n0;
+      int clamped;
+
+      for (e_h = 0; e_h <= 3; e_h++) {
+        for (e_r = 0; e_r <= 15; e_r += 3) {
+          for (i = 0; i < 6; i++) {
+            int r;
+            memset(&c, 0, sizeof(c));
+            c.nr = nr;
+            c.e_h = e_h;
+            c.e_r = e_r;
+            for (r = 0; r < 4; r++) {
+              c.diag[r] = (uint16_t)(r < nr ? diag_values[i] : 12345);
+            }
+            white_floored += whiten_record(&c, 0x40000, deltas[d], w, &n0, &clamped);
+            if (whiten_from_identity(w, nr) > worst_white) {
+              worst_white = whiten_from_identity(w, nr);
+            }
+            cases++;
+          }
+        }
+      }
+
+      /* Zero covariance, which the clamp always catches */
+      memset(&c, 0, sizeof(c));
+      c.nr = nr;
+      zero_floored += whiten_record(&c, 0x40000 + 0x1234 * d, deltas[d], w, &n0, &clamped);
+      zero_floored += !clamped;
+      if (whiten_from_identity(w, nr) > worst_zero) {
+        worst_zero = whiten_from_identity(w, nr);
+      }
+    }
+  }
+  snprintf(what, sizeof(what), "white covariance: W = I within %lld LSB over %d cases, %d floored",
+           (long long)worst_white, cases, white_floored);
+  check(worst_white <= 1 && white_floored == 0, what);
+  printf("  %s\n", what);
+  snprintf(what, sizeof(what), "zero covariance with the clamp (R2-2): W = I within %lld LSB, %d floored or unclamped",
+           (long long)worst_zero, zero_floored);
+  check(worst_zero <= 1 && zero_floored == 0, what);
+  printf("  %s\n", what);
+}
+
+/* Least distance of a pivot of rho + delta I from delta in double, with pivots floored as the model does */
+static double whiten_pivot_margin(const cov_record_t *c, double n0, double delta, int *below)
+{
+  double l[4][4][2];
+  double nearest = 1e300;
+  int i;
+  int j;
+  int k;
+
+  memset(l, 0, sizeof(l));
+  *below = 0;
+  for (j = 0; j < c->nr; j++) {
+    double d[2];
+    cov_entry(c, j, j, d);
+    d[0] = d[0] / n0 + delta;
+    for (k = 0; k < j; k++) {
+      d[0] -= l[j][k][0] * l[j][k][0] + l[j][k][1] * l[j][k][1];
+    }
+    nearest = fabs(d[0] - delta) < nearest ? fabs(d[0] - delta) : nearest;
+    if (d[0] < delta) {
+      d[0] = delta;
+      *below = 1;
+    }
+    l[j][j][0] = sqrt(d[0]);
+    for (i = j + 1; i < c->nr; i++) {
+      double a[2];
+      cov_entry(c, i, j, a);
+      a[0] /= n0;
+      a[1] /= n0;
+      for (k = 0; k < j; k++) {
+        a[0] -= l[i][k][0] * l[j][k][0] + l[i][k][1] * l[j][k][1];
+        a[1] -= l[i][k][1] * l[j][k][0] - l[i][k][0] * l[j][k][1];
+      }
+      l[i][j][0] = a[0] / l[j][j][0];
+      l[i][j][1] = a[1] / l[j][j][0];
+    }
+  }
+  return nearest;
+}
+
+/* Covariances that are not positive definite once rounded into the record */
+static void test_whiten_indefinite(void)
+{
+  static const uint32_t deltas[] = {0x400, 16};
+  const double margin = 1.0 / 256;
+  char what[192];
+  int d;
+
+  printf("whitening of covariances that are not positive definite\n");
+  srand(41);
+  for (d = 0; d < 2; d++) {
+    double dv = deltas[d] / 65536.0;
+    double bound = sqrt(1.0 + 1.0 / dv);
+    int expected_floor = 0;
+    int expected_clean = 0;
+    int wrong = 0;
+    int saturated = 0;
+    double worst_diag = 0.0;
+    int n;
+
+    /* Take rank-one covariances with coarse mantissas, so that the rounding decides the sign of the last pivots */
+    for (n = 0; n < 4000; n++) {
+      int nr = 2 + n % 3;
+      double m[4][4][2];
+      double v[4][2];
+      cov_record_t c;
+      vol_cplx_t w[4][4];
+      double n0;
+      double nearest;
+      int clamped;
+      int floored;
+      int below;
+      int r;
+      int s;
+
+      for (r = 0; r < nr; r++) {
+        v[r][0] = gauss() * 300.0;
+        v[r][1] = gauss() * 300.0;
+      }
+      for (r = 0; r < nr; r++) {
+        for (s = 0; s < nr; s++) {
+          m[r][s][0] = v[r][0] * v[s][0] + v[r][1] * v[s][1];
+          m[r][s][1] = v[r][1] * v[s][0] - v[r][0] * v[s][1];
+        }
+      }
+      cov_from_matrix(m, nr, n % 2, 40.0 + 400.0 * (n % 5), &c);
+      floored = whiten_record(&c, 0x40000, deltas[d], w, &n0, &clamped);
+      if (clamped) {
+        continue;
+      }
+
+      /* Classify in double, skipping records with a pivot within the margin of the loading */
+      nearest = whiten_pivot_margin(&c, n0, dv, &below);
+      if (nearest < margin) {
+        continue;
+      }
+      if (below) {
+        expected_floor++;
+        wrong += !floored;
+      } else {
+        expected_clean++;
+        wrong += floored;
+      }
+
+      /* Bound the matrix by the gain of a pivot at the loading */
+      for (r = 0; r < nr; r++) {
+        double gain = w[r][r].re / WHITEN_ONE;
+        worst_diag = gain > worst_diag ? gain : worst_diag;
+        for (s = 0; s <= r; s++) {
+          if (llabs(w[r][s].re) >= ((int64_t)1 << 29) - 1 || llabs(w[r][s].im) >= ((int64_t)1 << 29) - 1) {
+            saturated++;
+          }
+        }
+      }
+    }
+
+    snprintf(what, sizeof(what), "DELTA %u: %d rank-one rounded records must floor and %d must not, %d wrong flags",
+             deltas[d], expected_floor, expected_clean, wrong);
+    check(expected_floor >= 100 && expected_clean >= 50 && wrong == 0, what);
+    printf("  %s\n", what);
+    snprintf(what, sizeof(what), "DELTA %u: largest diagonal gain %.2f against sqrt(1 + 1/delta) = %.2f, %d entries "
+             "saturated", deltas[d], worst_diag, bound, saturated);
+    printf("  %s\n", what);
+
+    check(worst_diag <= bound + 1e-3, what);
+  }
+
+  /* Add a plainly indefinite pair, |R01| above the diagonal */
+  {
+    cov_record_t c;
+    vol_cplx_t w[4][4];
+    double n0;
+    int clamped;
+    memset(&c, 0, sizeof(c));
+    c.nr = 2;
+    c.diag[0] = 20000;
+    c.diag[1] = 20000;
+    c.off[0].re = 24000;
+    check(whiten_record(&c, 0x40000, 0x400, w, &n0, &clamped) == 1, "|R01| = 1.2 R00: floored");
+    check(w[1][1].re <= (int64_t)(WHITEN_ONE * sqrt(65.0)) + 2 && w[1][1].re > 0,
+          "|R01| = 1.2 R00: W11 within the gain bound");
+  }
+}
+
+/* Random correlated covariances against the double-precision whitening */
+static void test_whiten_random(void)
+{
+  static const uint32_t deltas[] = {16, 0x400};
+  char what[160];
+  int d;
+
+  printf("whitening of random correlated covariances\n");
+  srand(43);
+  for (d = 0; d < 2; d++) {
+    double worst_residual = 0.0;
+    double worst_entry = 0.0;
+    int floored_count = 0;
+    int tested = 0;
+    int n;
+
+    for (n = 0; n < 2000; n++) {
+      int nr = 2 + n % 3;
+      double m[4][4][2];
+      double exact[4][4][2];
+      cov_record_t c;
+      vol_cplx_t w[4][4];
+      double n0;
+      int clamped;
+      int r;
+      int s;
+
+      /* Keep every eigenvalue at least 1/4 of N0, so that the loading moves W R W^H by at most 4 delta */
+      cov_random(nr, ldexp(1.0, 10 + n % 12), 0.25, 1.75, m);
+      cov_from_matrix(m, nr, n % 3, 60000.0, &c);
+      floored_count += whiten_record(&c, 0x40000, deltas[d], w, &n0, &clamped);
+      if (clamped) {
+        continue;
+      }
+      tested++;
+      whiten_exact(&c, n0, deltas[d] / 65536.0, exact);
+      for (r = 0; r < nr; r++) {
+        for (s = 0; s <= r; s++) {
+          double e = hypot(w[r][s].re / WHITEN_ONE - exact[r][s][0], w[r][s].im / WHITEN_ONE - exact[r][s][1]);
+          worst_entry = e > worst_entry ? e : worst_entry;
+        }
+      }
+      if (deltas[d] == 16) {
+        double res = whiten_residual(&c, w, n0);
+        worst_residual = res > worst_residual ? res : worst_residual;
+      }
+    }
+    snprintf(what, sizeof(what), "DELTA %u, %d unclamped covariances: W within %.2e of the exact whitening (limit 1e-3), "
+             "%d floored", deltas[d], tested, worst_entry, floored_count);
+    check(worst_entry <= 1e-3 && floored_count == 0 && tested >= 1500, what);
+    printf("  %s\n", what);
+    if (deltas[d] == 16) {
+      snprintf(what, sizeof(what), "DELTA %u: |W R W^H / N0 - I| at most %.2e (limit 2e-3)", deltas[d],
+               worst_residual);
+      check(worst_residual <= 2e-3, what);
+      printf("  %s\n", what);
+    }
+  }
+}
+
+/* The DPI entry packs and unpacks in the documented order */
+static void test_whiten_dpi(void)
+{
+  long long in_words[23];
+  long long out_words[21];
+  cov_record_t c;
+  vol_cplx_t w[4][4];
+  double m[4][4][2];
+  double n0;
+  int64_t mant;
+  int exp;
+  int clamped;
+  int floored;
+  int same = 1;
+  int i;
+  int r;
+  int s;
+
+  printf("whitening DPI entry\n");
+  srand(47);
+  cov_random(4, 5000.0, 0.3, 1.7, m);
+  cov_from_matrix(m, 4, 1, 30000.0, &c);
+  clamped = vol_n0(c.diag, 4, c.e_h, c.e_r, 0x40000, &mant, &exp);
+  floored = whiten_record(&c, 0x40000, 0x400, w, &n0, &clamped);
+  for (i = 0; i < 4; i++) {
+    in_words[i] = c.diag[i];
+  }
+  for (i = 0; i < 6; i++) {
+    in_words[4 + 2 * i] = c.off[i].re;
+    in_words[5 + 2 * i] = c.off[i].im;
+  }
+  in_words[16] = 4;
+  in_words[17] = c.e_h;
+  in_words[18] = c.e_r;
+  in_words[19] = mant;
+  in_words[20] = exp;
+  in_words[21] = clamped;
+  in_words[22] = 0x400;
+  vol_dpi_whiten(in_words, out_words);
+  i = 0;
+  for (r = 0; r < 4; r++) {
+    for (s = 0; s <= r; s++) {
+      same = same && out_words[i] == w[r][s].re && out_words[i + 1] == w[r][s].im;
+      i += 2;
+    }
+  }
+  same = same && out_words[20] == floored;
+  check(same, "vol_dpi_whiten equals vol_whiten");
+}
+
+/* One-group job with the noise drawn from the covariance m, whose off-diagonal entries the record leaves 0
+   when diagonal_only is set */
+static void whiten_job_fill(const job_args_t *a, double amp, double m[4][4][2], int diagonal_only, int *labels)
+{
+  int levels = vol_levels(a->mod);
+  int q = vol_bits(a->mod);
+  double cq = 1.0 / sqrt(2.0 * (levels * levels - 1) / 3.0);
+  double chol[4][4][2];
+  cov_record_t c;
+  uint64_t base = GRP_BASE;
+  int sc;
+  int sym;
+  int r;
+  int s;
+  int l;
+  int k;
+
+  vol_mem_clear();
+  vol_exp_clear();
+  vol_expf_clear();
+
+  /* Write the record, the covariance at channel exponent 0 */
+  cov_from_matrix(m, a->nr, 0, 60000.0, &c);
+  for (r = 0; r < 4; r++) {
+    wr16(base + 2 * r, c.diag[r]);
+  }
+  for (k = 0; k < 6 && !diagonal_only; k++) {
+    wr_cplx(base + 8 + 4 * k, (int)c.off[k].re, (int)c.off[k].im);
+  }
+  vol_mem_wr(base + 32, (uint8_t)(c.e_r << 4));
+
+  /* Factor the covariance to colour the noise */
+  memset(chol, 0, sizeof(chol));
+  for (s = 0; s < a->nr; s++) {
+    double d = m[s][s][0];
+    for (k = 0; k < s; k++) {
+      d -= chol[s][k][0] * chol[s][k][0] + chol[s][k][1] * chol[s][k][1];
+    }
+    chol[s][s][0] = sqrt(d);
+    for (r = s + 1; r < a->nr; r++) {
+      double x[2] = {m[r][s][0], m[r][s][1]};
+      for (k = 0; k < s; k++) {
+        x[0] -= chol[r][k][0] * chol[s][k][0] + chol[r][k][1] * chol[s][k][1];
+        x[1] -= chol[r][k][1] * chol[s][k][0] - chol[r][k][0] * chol[s][k][1];
+      }
+      chol[r][s][0] = x[0] / chol[s][s][0];
+      chol[r][s][1] = x[1] / chol[s][s][0];
+    }
+  }
+
+  for (sc = 0; sc < a->nsc; sc++) {
+    double h[4][4][2];
+    for (r = 0; r < a->nr; r++) {
+      for (l = 0; l < a->nt; l++) {
+        h[r][l][0] = floor(gauss() * amp / sqrt(2.0) + 0.5);
+        h[r][l][1] = floor(gauss() * amp / sqrt(2.0) + 0.5);
+        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[r][l][0],
+                (int)h[r][l][1]);
+      }
+    }
+    for (sym = 0; sym < a->nsym; sym++) {
+      double z[4][2];
+      int a_i[4];
+      int a_q[4];
+      for (l = 0; l < a->nt; l++) {
+        int label = rand() % (1 << q);
+        labels[(sym * a->nsc + sc) * a->nt + l] = label;
+        vol_map(a->mod, (unsigned)label, &a_i[l], &a_q[l]);
+      }
+      for (r = 0; r < a->nr; r++) {
+        z[r][0] = gauss() / sqrt(2.0);
+        z[r][1] = gauss() / sqrt(2.0);
+      }
+      for (r = 0; r < a->nr; r++) {
+        double y_re = 0.0;
+        double y_im = 0.0;
+        for (k = 0; k <= r; k++) {
+          y_re += chol[r][k][0] * z[k][0] - chol[r][k][1] * z[k][1];
+          y_im += chol[r][k][0] * z[k][1] + chol[r][k][1] * z[k][0];
+        }
+        for (l = 0; l < a->nt; l++) {
+          y_re += cq * (h[r][l][0] * a_i[l] - h[r][l][1] * a_q[l]);
+          y_im += cq * (h[r][l][0] * a_q[l] + h[r][l][1] * a_i[l]);
+        }
+        wr_cplx(Y_BASE + (((uint64_t)sym * a->nsc + sc) * a->nr + r) * 4, (int)vol_sat((int64_t)floor(y_re + 0.5), 16),
+                (int)vol_sat((int64_t)floor(y_im + 0.5), 16));
+      }
+    }
+  }
+}
+
+/* LLR bytes whose sign disagrees with the sent bit, zeros counted as wrong */
+static int whiten_sign_errors(const job_args_t *a, const int *labels)
+{
+  int q = vol_bits(a->mod);
+  int wrong = 0;
+  int sym;
+  int sc;
+  int l;
+  int b;
+
+  for (sym = 0; sym < a->nsym; sym++) {
+    for (sc = 0; sc < a->nsc; sc++) {
+      for (l = 0; l < a->nt; l++) {
+        int label = labels[(sym * a->nsc + sc) * a->nt + l];
+        for (b = 0; b < q; b++) {
+          int bit = (label >> (q - 1 - b)) & 1;
+          int8_t x = exp_llr(a, sym, sc, l, b);
+          wrong += bit ? x >= 0 : x <= 0;
+        }
+      }
+    }
+  }
+  return wrong;
+}
+
+/* Equicorrelated noise: correlation rho between every pair of antennas, per-antenna power n0 */
+static void cov_equicorrelated(int nr, double n0, double rho, double m[4][4][2])
+{
+  int r;
+  int s;
+  memset(m, 0, sizeof(double) * 32);
+  for (r = 0; r < nr; r++) {
+    for (s = 0; s < nr; s++) {
+      m[r][s][0] = r == s ? n0 : rho * n0;
+    }
+  }
+}
+
+/* Job-level effect of whitening: signs at high SNR, counters, the zero covariance and the double path */
+static void test_whiten_job(void)
+{
+  static const int shapes[][4] = {
+      /* NT, NR, mod, mode */
+      {1, 2, 1, VOL_MODE_EXACT}, {2, 4, 1, VOL_MODE_EXACT}, {2, 4, 0, VOL_MODE_LINEAR}, {3, 4, 0, VOL_MODE_TRELLIS}};
+  static int labels[14 * 48 * 4];
+  const double amp = 2048.0;
+  char what[160];
+  job_args_t a;
+  int i;
+
+  printf("whitening in jobs\n");
+  srand(53);
+
+  /* Compare LLR signs with and without the off-diagonal entries of an equicorrelated covariance */
+  for (i = 0; i < 4; i++) {
+    double m[4][4][2];
+    int wrong_white;
+    int wrong_plain;
+    int whiten;
+    int status;
+
+    default_args(&a);
+    a.nt = shapes[i][0];
+    a.nr = shapes[i][1];
+    a.mod = shapes[i][2];
+    a.mode = shapes[i][3];
+    a.nsc = 48;
+    a.nsym = 2;
+    a.llr_scale = 8;
+    a.n0_floor = 0x40000;
+    cov_equicorrelated(a.nr, amp * amp * 0.5, 0.995, m);
+    whiten_job_fill(&a, amp, m, 0, labels);
+    if (a.mode == VOL_MODE_TRELLIS) {
+      status = vol_model_job(a.tag, shape_word(&a), 4 | (4 << 8), size_word(&a), (uint32_t)a.llr_scale, CH_BASE,
+                             GRP_BASE, Y_BASE, LA_BASE, LLR_BASE, a.status_addr, 0, a.n0_floor, 16, a.clip_level,
+                             a.clip_shift, 0);
+    } else {
+      status = vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE,
+                             Y_BASE, LA_BASE, LLR_BASE, a.status_addr, 0, a.n0_floor, 16, a.clip_level,
+                             a.clip_shift, 0);
+    }
+    wrong_white = whiten_sign_errors(&a, labels);
+    whiten = vol_model_last_count(VOL_COUNT_WHITEN);
+
+    /* Run the same samples with the off-diagonal entries cleared */
+    for (int k = 0; k < 24; k++) {
+      vol_mem_wr(GRP_BASE + 8 + k, 0);
+    }
+    vol_exp_clear();
+    if (a.mode == VOL_MODE_TRELLIS) {
+      vol_model_job(a.tag, shape_word(&a), 4 | (4 << 8), size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE,
+                    Y_BASE, LA_BASE, LLR_BASE, a.status_addr, 0, a.n0_floor, 16, a.clip_level, a.clip_shift, 0);
+    } else {
+      vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE,
+                    LA_BASE, LLR_BASE, a.status_addr, 0, a.n0_floor, 16, a.clip_level, a.clip_shift, 0);
+    }
+    wrong_plain = whiten_sign_errors(&a, labels);
+    snprintf(what, sizeof(what),
+             "mode %d NT=%d NR=%d mod %d, correlation 0.995: %d wrong LLR signs whitened, %d with the diagonal only",
+             a.mode, a.nt, a.nr, a.mod, wrong_white, wrong_plain);
+    check(status == VOL_STATUS_OK && wrong_white == 0 && wrong_plain > 0 && whiten == 0, what);
+    printf("  %s\n", what);
+  }
+
+  /* Zero covariance with the clamp against a white covariance at the floor (R2-2) */
+  {
+    double m[4][4][2];
+    int differ = 0;
+    int far = 0;
+    int clamps;
+    int n = 48 * 2 * 2 * 4;
+    int8_t white[48 * 2 * 2 * 4];
+
+    default_args(&a);
+    a.nt = 2;
+    a.nr = 2;
+    a.mod = 1;
+    a.nsc = 48;
+    a.nsym = 2;
+    a.n0_floor = 0x100000;
+    cov_equicorrelated(2, 4096.0, 0.0, m);
+    whiten_job_fill(&a, amp, m, 0, labels);
+    vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE,
+                  LLR_BASE, a.status_addr, 0, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    clamps = vol_model_last_count(VOL_COUNT_CLAMPS);
+    for (i = 0; i < n; i++) {
+      white[i] = (int8_t)vol_exp_rd(LLR_BASE + i);
+    }
+    for (i = 0; i < 8; i++) {
+      vol_mem_wr(GRP_BASE + i, 0);
+    }
+    vol_exp_clear();
+    vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE,
+                  LLR_BASE, a.status_addr, 0, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    for (i = 0; i < n; i++) {
+      int x = (int8_t)vol_exp_rd(LLR_BASE + i);
+      differ += x != white[i];
+      far += abs(x - white[i]) > 1;
+    }
+    snprintf(what, sizeof(what),
+             "zero covariance with the clamp (R2-2): %d of %d LLRs differ from white noise at the floor, %d by more "
+             "than 1, CLAMPS %d then %d, WHITEN %d",
+             differ, n, far, clamps, vol_model_last_count(VOL_COUNT_CLAMPS), vol_model_last_count(VOL_COUNT_WHITEN));
+    check(far == 0 && clamps == 0 && vol_model_last_count(VOL_COUNT_CLAMPS) == 1 &&
+              vol_model_last_count(VOL_COUNT_WHITEN) == 0,
+          what);
+    printf("  %s\n", what);
+  }
+
+  /* Two groups, the second not positive definite: one group counted with its event flag */
+  {
+    double m[4][4][2];
+    default_args(&a);
+    a.nt = 1;
+    a.nr = 3;
+    a.nsc = 96;
+    a.n0_floor = 0x40000;
+    cov_equicorrelated(3, 20000.0, 0.3, m);
+    whiten_job_fill(&a, amp, m, 0, labels);
+    for (i = 0; i < 64; i++) {
+      vol_mem_wr(GRP_BASE + 64 + i, vol_mem_rd(GRP_BASE + i));
+    }
+    wr_cplx(GRP_BASE + 64 + 8 + 4 * 3, 30000, 30000);
+    vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE,
+                  LLR_BASE, a.status_addr, 0, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    snprintf(what, sizeof(what), "indefinite second group: WHITEN %d, EVENTS %02x, status bytes 16-17 %02x %02x",
+             vol_model_last_count(VOL_COUNT_WHITEN), vol_exp_rd(STATUS_BASE + 4), vol_exp_rd(STATUS_BASE + 16),
+             vol_exp_rd(STATUS_BASE + 17));
+    check(vol_model_last_count(VOL_COUNT_WHITEN) == 1 && (vol_exp_rd(STATUS_BASE + 4) & 0x40) &&
+              vol_exp_rd(STATUS_BASE + 16) == 1 && vol_exp_rd(STATUS_BASE + 17) == 0,
+          what);
+    printf("  %s\n", what);
+  }
+
+  /* Fixed point against the double path under correlated noise */
+  for (i = 0; i < 4; i++) {
+    double m[4][4][2];
+    long total = 0;
+    long far = 0;
+    double worst = 0.0;
+    int q;
+    int k;
+
+    default_args(&a);
+    a.nt = 1 + (i & 1);
+    a.nr = 4;
+    a.mod = 1 + (i >> 1);
+    a.nsc = 48;
+    a.nsym = 2;
+    a.llr_scale = 32;
+    a.n0_floor = 0x40000;
+    q = vol_bits(a.mod);
+    cov_random(4, amp * amp * 0.03, 0.1, 1.9, m);
+    whiten_job_fill(&a, amp, m, 0, labels);
+    vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE,
+                  LLR_BASE, a.status_addr, 0, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    vol_model_job_float(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE,
+                        LA_BASE, LLR_BASE, a.status_addr, 0, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    for (k = 0; k < a.nsc * a.nsym * a.nt * q; k++) {
+      int fixed = (int8_t)vol_exp_rd(LLR_BASE + k);
+      double x = vol_expf_rd(LLR_BASE + k);
+      double ref = x > 127.0 ? 127.0 : (x < -127.0 ? -127.0 : x);
+      total++;
+      far += fabs(fixed - ref) > 2.0;
+      worst = fabs(fixed - ref) > worst ? fabs(fixed - ref) : worst;
+    }
+    snprintf(what, sizeof(what), "correlated noise, mod %d NT=%d: %ld of %ld LLRs off the double path by more than 2, "
+             "worst %.2f", a.mod, a.nt, far, total, worst);
+    check(far * 400 <= total, what);
+    printf("  %s\n", what);
+  }
+}
+
+static void test_whiten(void)
+{
+  test_whiten_identity();
+  test_whiten_indefinite();
+  test_whiten_random();
+  test_whiten_dpi();
+  test_whiten_job();
+}
+
 int main(void)
 {
   test_isq();
@@ -1790,6 +2658,7 @@ int main(void)
   test_float_agreement();
   test_trellis();
   test_linear();
+  test_whiten();
   printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

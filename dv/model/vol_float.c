@@ -224,6 +224,98 @@ int vol_float_re(int nt, int nr, int mod, const double *h_re, const double *h_im
   return 0;
 }
 
+/* Exact whitening matrix of a group in channel units, with the clamp shortfall and pivots floored at delta */
+static void whiten_float(const vol_job_t *job, int group, int e_h, int e_r, double n0, int clamped, double delta,
+                         cd_t w[4][4])
+{
+  uint64_t base = job->grp_addr + (uint64_t)group * 64;
+  double scale = ldexp(1.0, e_r - 2 * e_h) / n0;
+  cd_t a[4][4];
+  cd_t lf[4][4];
+  int nr = job->nr;
+  int i;
+  int j;
+  int k;
+
+  memset(a, 0, sizeof(a));
+  memset(lf, 0, sizeof(lf));
+  memset(w, 0, sizeof(cd_t) * 16);
+
+  /* Normalize the covariance, lower triangle */
+  for (i = 0; i < nr; i++) {
+    a[i][i] = cd(scale * (double)vol_mem_u16(base + 2 * i), 0.0);
+    for (j = 0; j < i; j++) {
+      int index = j * (7 - j) / 2 + i - j - 1;
+      vol_cplx_t r = vol_mem_cplx(base + 8 + 4 * index);
+      a[i][j] = cd(scale * (double)r.re, -scale * (double)r.im);
+    }
+  }
+  if (clamped) {
+    double shortfall = 1.0;
+    for (i = 0; i < nr; i++) {
+      shortfall -= a[i][i].re / nr;
+    }
+    for (i = 0; i < nr && shortfall > 0.0; i++) {
+      a[i][i].re += shortfall;
+    }
+  }
+
+  /* Factor the loaded matrix */
+  for (j = 0; j < nr; j++) {
+    double d = a[j][j].re + delta;
+    for (k = 0; k < j; k++) {
+      d -= sqr_abs(lf[j][k]);
+    }
+    lf[j][j] = cd(sqrt(d > delta ? d : delta), 0.0);
+    for (i = j + 1; i < nr; i++) {
+      cd_t acc = a[i][j];
+      for (k = 0; k < j; k++) {
+        acc = fsub(acc, fmulc(lf[j][k], lf[i][k]));
+      }
+      lf[i][j] = fscale(acc, 1.0 / lf[j][j].re);
+    }
+  }
+
+  /* Invert and scale by sqrt(1 + delta) */
+  for (j = 0; j < nr; j++) {
+    w[j][j] = cd(1.0 / lf[j][j].re, 0.0);
+    for (i = j + 1; i < nr; i++) {
+      cd_t acc = cd(0.0, 0.0);
+      for (k = j; k < i; k++) {
+        acc = fadd(acc, fmul(lf[i][k], w[k][j]));
+      }
+      w[i][j] = fscale(acc, -1.0 / lf[i][i].re);
+    }
+  }
+  for (i = 0; i < nr; i++) {
+    for (j = 0; j <= i; j++) {
+      w[i][j] = fscale(w[i][j], sqrt(1.0 + delta));
+    }
+  }
+}
+
+/* Multiply the rows of a [r*stride + col] array by the lower-triangular w */
+static void whiten_rows(cd_t w[4][4], int nr, int cols, int stride, double *re, double *im)
+{
+  int r;
+  int s;
+  int c;
+
+  for (c = 0; c < cols; c++) {
+    cd_t out[4];
+    for (r = 0; r < nr; r++) {
+      out[r] = cd(0.0, 0.0);
+      for (s = 0; s <= r; s++) {
+        out[r] = fadd(out[r], fmul(w[r][s], cd(re[s * stride + c], im[s * stride + c])));
+      }
+    }
+    for (r = 0; r < nr; r++) {
+      re[r * stride + c] = out[r].re;
+      im[r * stride + c] = out[r].im;
+    }
+  }
+}
+
 int vol_model_job_float(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, uint32_t job_size,
                         uint32_t job_scale, uint64_t ch_addr, uint64_t grp_addr, uint64_t y_addr, uint64_t la_addr,
                         uint64_t llr_addr, uint64_t status_addr, uint32_t pivot_floor, uint32_t n0_floor,
@@ -233,8 +325,11 @@ int vol_model_job_float(uint32_t job_tag, uint32_t job_shape, uint32_t job_trell
   vol_shape_t shape;
   int group;
 
-  (void)cov_load;
   (void)rd_err_mask;
+  cov_load &= 0xFFFF;
+  if (cov_load < 16) {
+    cov_load = 16;
+  }
   vol_decode_job(job_tag, job_shape, job_trellis, job_size, job_scale, ch_addr, grp_addr, y_addr, la_addr, llr_addr,
                  status_addr, &job);
   if (vol_check_job(&job)) {
@@ -250,6 +345,8 @@ int vol_model_job_float(uint32_t job_tag, uint32_t job_shape, uint32_t job_trell
     double n0 = 0.0;
     double floor_n0 = n0_floor / 256.0;
     double cq2 = cq_real(job.mod) * cq_real(job.mod);
+    cd_t w[4][4];
+    int clamped;
     int e_h;
     int e_r;
     int e_y[14];
@@ -266,9 +363,11 @@ int vol_model_job_float(uint32_t job_tag, uint32_t job_shape, uint32_t job_trell
       n0 += (double)vol_mem_u16(job.grp_addr + (uint64_t)group * 64 + 2 * r);
     }
     n0 = n0 / job.nr * ldexp(1.0, e_r - 2 * e_h);
-    if (n0 < floor_n0) {
+    clamped = n0 < floor_n0;
+    if (clamped) {
       n0 = floor_n0;
     }
+    whiten_float(&job, group, e_h, e_r, n0, clamped, cov_load / 65536.0, w);
 
     for (sym = 0; sym < job.nsym; sym++) {
       for (sc = first_sc; sc < first_sc + group_sc; sc++) {
@@ -302,6 +401,8 @@ int vol_model_job_float(uint32_t job_tag, uint32_t job_shape, uint32_t job_trell
           y_im[r] = ldexp((double)raw[r].im, e_y[sym] - e_h);
         }
         clipped = vol_ingest_re(raw, job.nr, e_y[sym], e_h, clip_level, aligned);
+        whiten_rows(w, job.nr, job.nt, 4, h_re, h_im);
+        whiten_rows(w, job.nr, 1, 1, y_re, y_im);
         if (job.apriori_en) {
           for (i = 0; i < n; i++) {
             la[i] = (int8_t)vol_mem_rd(job.la_addr + offset + i);

@@ -248,7 +248,6 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
   int field;
   int group;
 
-  (void)cov_load;
   (void)rd_err_mask;
   reset_counts();
   vol_decode_job(job_tag, job_shape, job_trellis, job_size, job_scale, ch_addr, grp_addr, y_addr, la_addr, llr_addr,
@@ -265,6 +264,8 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
   clip_shift &= 7;
   for (group = 0; group < shape.groups; group++) {
     uint16_t diag[VOL_MAX_ANT];
+    vol_cplx_t off[6];
+    vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT];
     vol_grp_const_t gc;
     int e_h;
     int e_r;
@@ -274,6 +275,7 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
     int first_est = first_sc >> job.density;
     int ests = group_sc >> job.density;
     int clamped;
+    int floored;
     int64_t mant;
     int exp;
     int est;
@@ -281,10 +283,14 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
     int sc;
     int r;
     int l;
+    int i;
 
     /* Read the group record */
     for (r = 0; r < VOL_MAX_ANT; r++) {
       diag[r] = (uint16_t)vol_mem_u16(job.grp_addr + (uint64_t)group * 64 + 2 * r);
+    }
+    for (i = 0; i < 6; i++) {
+      off[i] = vol_mem_cplx(job.grp_addr + (uint64_t)group * 64 + 8 + 4 * i);
     }
     vol_group_exp(&job, group, &e_h, &e_r, e_y);
 
@@ -293,16 +299,22 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
     vol_grp_const(mant, exp, clamped, job.mod, job.llr_scale, &gc);
     count(VOL_COUNT_CLAMPS, clamped);
 
+    /* Form the whitening matrix */
+    vol_whiten(diag, off, job.nr, e_h, e_r, mant, exp, clamped, cov_load, w, &floored);
+    count(VOL_COUNT_WHITEN, floored);
+
     /* Prepare every estimate of the group */
     for (est = 0; est < ests; est++) {
       vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS];
+      vol_cplx_t hw[VOL_MAX_ANT][VOL_MAX_LAYERS];
       memset(h, 0, sizeof(h));
       for (r = 0; r < job.nr; r++) {
         for (l = 0; l < job.nt; l++) {
           h[r][l] = vol_mem_cplx(vol_ch_addr(&job, &shape, first_est + est, r, l));
         }
       }
-      vol_gram(h, job.nr, job.nt, job.mod, &gc, &gram[est]);
+      vol_whiten_h(w, h, job.nr, job.nt, hw);
+      vol_gram(hw, job.nr, job.nt, job.mod, &gc, &gram[est]);
       vol_chol(gram[est].g, job.mode, job.nt, job.mod, &gc, pivot_floor, &factor[est]);
       count(VOL_COUNT_FLOORS, factor[est].nerased);
       if (factor[est].least_pivot < last_count[VOL_COUNT_WORST_PIVOT]) {
@@ -317,6 +329,7 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
         const vol_factor_t *f = &factor[est_local];
         vol_cplx_t raw[VOL_MAX_ANT];
         vol_cplx_t y[VOL_MAX_ANT];
+        vol_cplx_t yw[VOL_MAX_ANT];
         vol_cplx_t b[VOL_MAX_LAYERS];
         int64_t metric[VOL_MAX_LAYERS][VOL_GRID];
         int8_t la[32];
@@ -326,7 +339,6 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
         int n = job.nt * shape.q;
         int clipped;
         int t;
-        int i;
 
         memset(raw, 0, sizeof(raw));
         for (r = 0; r < job.nr; r++) {
@@ -342,7 +354,8 @@ int vol_model_job(uint32_t job_tag, uint32_t job_shape, uint32_t job_trellis, ui
           }
         }
 
-        vol_mf_b(&gram[est_local], y, job.nr, job.nt, gc.n0_exp, b);
+        vol_whiten_y(w, y, job.nr, yw);
+        vol_mf_b(&gram[est_local], yw, job.nr, job.nt, gc.n0_exp, b);
         vol_costs(job.nt, job.mod, &gc, job.apriori_en, la, &costs);
         if (job.mode == VOL_MODE_TRELLIS) {
           count(VOL_COUNT_RECOVERIES, trellis_re(&job, f, b, &costs, metric));

@@ -206,7 +206,17 @@ int vol_ingest_re(const vol_cplx_t raw[VOL_MAX_ANT], int nr, int e_y, int e_h, u
 int vol_n0(const uint16_t diag[VOL_MAX_ANT], int nr, int e_h, int e_r, uint32_t n0_floor, int64_t *mant, int *exp);
 /* Group constants from the noise level */
 void vol_grp_const(int64_t n0_mant, int n0_exp, int clamped, int mod, int llr_scale, vol_grp_const_t *gc);
-/* Scaled channel and loaded Gram matrix of one estimate, h[r][l] as read */
+/* Whitening matrix w[r][s] (S16.14, s <= r < NR, 0 elsewhere) of a group, off[6] = R01 R02 R03 R12 R13 R23,
+   *floored set when a pivot was floored */
+void vol_whiten(const uint16_t diag[VOL_MAX_ANT], const vol_cplx_t off[6], int nr, int e_h, int e_r, int64_t n0_mant,
+                int n0_exp, int clamped, uint32_t delta, vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT], int *floored);
+/* Whitened channel hw[r][l] of one estimate, h[r][l] as read */
+void vol_whiten_h(const vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT], const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS],
+                  int nr, int nt, vol_cplx_t hw[VOL_MAX_ANT][VOL_MAX_LAYERS]);
+/* Whitened samples yw[r] of one RE from the aligned samples */
+void vol_whiten_y(const vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT], const vol_cplx_t y[VOL_MAX_ANT], int nr,
+                  vol_cplx_t yw[VOL_MAX_ANT]);
+/* Scaled channel and loaded Gram matrix of one estimate from its channel entries (whitened in a job) */
 void vol_gram(const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS], int nr, int nt, int mod, const vol_grp_const_t *gc,
               vol_gram_t *out);
 /* Factors of every ordering, inverse pivots, DFE constants and layer pivots of one estimate */

@@ -414,6 +414,49 @@ void vol_dpi_trellis_re(int exhaustive, const long long *in_words, long long *ou
   out_words[4 * VOL_GRID] = out.recoveries;
 }
 
+void vol_dpi_whiten(const long long *in_words, long long *out_words)
+{
+  uint16_t diag[VOL_MAX_ANT];
+  vol_cplx_t off[6];
+  vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT];
+  const long long *in = in_words;
+  int floored;
+  int nr;
+  int e_h;
+  int e_r;
+  int64_t mant;
+  int exp;
+  int clamped;
+  uint32_t delta;
+  int i;
+  int j;
+
+  /* Unpack in the documented order */
+  for (i = 0; i < VOL_MAX_ANT; i++) {
+    diag[i] = (uint16_t)*in++;
+  }
+  for (i = 0; i < 6; i++) {
+    off[i].re = *in++;
+    off[i].im = *in++;
+  }
+  nr = (int)*in++;
+  e_h = (int)*in++;
+  e_r = (int)*in++;
+  mant = *in++;
+  exp = (int)*in++;
+  clamped = (int)*in++;
+  delta = (uint32_t)*in++;
+
+  vol_whiten(diag, off, nr, e_h, e_r, mant, exp, clamped, delta, w, &floored);
+  for (i = 0; i < VOL_MAX_ANT; i++) {
+    for (j = 0; j <= i; j++) {
+      *out_words++ = w[i][j].re;
+      *out_words++ = w[i][j].im;
+    }
+  }
+  *out_words = floored;
+}
+
 void vol_dpi_set_exhaustive(int on)
 {
   vol_model_set_exhaustive(on);

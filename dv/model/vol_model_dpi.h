@@ -56,6 +56,10 @@ void vol_dpi_llr_layer(int mod, const long long *metric, long long kout, int apr
 /* in_words[249] (nt, mod, u, p, purge_en, then l_diag, l_off, c, nearest, quad and cost of vol_trellis_re_in_t,
    last index fastest) to out_words[1025] (metric[4][256], recoveries), by the exhaustive reference when exhaustive is 1 */
 void vol_dpi_trellis_re(int exhaustive, const long long *in_words, long long *out_words);
+/* in_words[23] (diag R00 .. R33, off-diagonal R01 R02 R03 R12 R13 R23 as (re, im), NR, e_h, e_R, m, e, clamped,
+   DELTA) to out_words[21] (W00 W10 W11 W20 W21 W22 W30 W31 W32 W33 as (re, im), S16.14, then the floored flag);
+   entries of rows at or above NR read 0 */
+void vol_dpi_whiten(const long long *in_words, long long *out_words);
 /* vol_model_set_exhaustive */
 void vol_dpi_set_exhaustive(int on);
 

@@ -140,6 +140,160 @@ void vol_grp_const(int64_t n0_mant, int n0_exp, int clamped, int mod, int llr_sc
   gc->kout = vol_usat(vol_rnd((int64_t)llr_scale * gc->rm, 6), 18);
 }
 
+/* Noise whitening */
+
+static int off_index(int r, int s)
+{
+  return r * (7 - r) / 2 + s - r - 1;
+}
+
+void vol_whiten(const uint16_t diag[VOL_MAX_ANT], const vol_cplx_t off[6], int nr, int e_h, int e_r, int64_t n0_mant,
+                int n0_exp, int clamped, uint32_t delta, vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT], int *floored)
+{
+  static const int64_t rcp[5] = {0, 0, 32768, 21845, 16384};
+  vol_cplx_t a[VOL_MAX_ANT][VOL_MAX_ANT];
+  vol_cplx_t lf[VOL_MAX_ANT][VOL_MAX_ANT];
+  vol_cplx_t v[VOL_MAX_ANT][VOL_MAX_ANT];
+  int64_t y[VOL_MAX_ANT];
+  int k[VOL_MAX_ANT];
+  int shift = 2 + 2 * e_h + 2 * n0_exp - e_r;
+  int64_t load;
+  int64_t ym;
+  int64_t rm;
+  int64_t yd;
+  int64_t cd;
+  int km;
+  int kd;
+  int i;
+  int j;
+  int x;
+
+  memset(a, 0, sizeof(a));
+  memset(lf, 0, sizeof(lf));
+  memset(v, 0, sizeof(v));
+  memset(w, 0, sizeof(vol_cplx_t) * VOL_MAX_ANT * VOL_MAX_ANT);
+  *floored = 0;
+
+  /* Apply the register minimum, so that a caller passing the written value gets the stored one */
+  delta &= 0xFFFF;
+  if (delta < 16) {
+    delta = 16;
+  }
+  load = vol_rnd((int64_t)delta, 2);
+
+  /* Normalize the covariance, lower triangle */
+  vol_isq((uint64_t)n0_mant, 14, &ym, &km);
+  rm = vol_rnd(ym * ym, 16);
+  for (i = 0; i < nr; i++) {
+    a[i][i].re = vol_sat(vol_rnd((int64_t)diag[i] * rm, shift), 18);
+    for (j = 0; j < i; j++) {
+      vol_cplx_t r = off[off_index(j, i)];
+      a[i][j].re = vol_sat(vol_rnd(r.re * rm, shift), 18);
+      a[i][j].im = -vol_sat(vol_rnd(r.im * rm, shift), 18);
+    }
+  }
+
+  /* Raise the diagonal by the shortfall of a clamped noise level */
+  if (clamped) {
+    int64_t sum = 0;
+    int64_t shortfall;
+    for (i = 0; i < nr; i++) {
+      sum += a[i][i].re;
+    }
+    shortfall = 16384 - vol_rnd(sum * rcp[nr], 16);
+    for (i = 0; i < nr && shortfall > 0; i++) {
+      a[i][i].re = vol_sat(a[i][i].re + shortfall, 18);
+    }
+  }
+
+  /* Load and factor from the first antenna on */
+  for (j = 0; j < nr; j++) {
+    int64_t d = a[j][j].re + load;
+    for (x = 0; x < j; x++) {
+      d -= vol_rnd(lf[j][x].re * lf[j][x].re + lf[j][x].im * lf[j][x].im, 14);
+    }
+    if (d < load) {
+      d = load;
+      *floored = 1;
+    }
+    vol_isq((uint64_t)d, 14, &y[j], &k[j]);
+    lf[j][j].re = vol_rnd(d * y[j], 16 + k[j]);
+    for (i = j + 1; i < nr; i++) {
+      vol_cplx_t acc = a[i][j];
+      for (x = 0; x < j; x++) {
+        vol_cplx_t p = cmul_conj(lf[j][x], lf[i][x]);
+        acc.re -= vol_rnd(p.re, 14);
+        acc.im -= vol_rnd(p.im, 14);
+      }
+      lf[i][j].re = vol_sat(vol_rnd(acc.re * y[j], 16 + k[j]), 26);
+      lf[i][j].im = vol_sat(vol_rnd(acc.im * y[j], 16 + k[j]), 26);
+    }
+  }
+
+  /* Invert the factor column by column */
+  for (j = 0; j < nr; j++) {
+    v[j][j].re = vol_rnd(y[j], 2 + k[j]);
+    for (i = j + 1; i < nr; i++) {
+      vol_cplx_t acc = {0, 0};
+      for (x = j; x < i; x++) {
+        vol_cplx_t p = cmul(lf[i][x], v[x][j]);
+        acc.re += vol_rnd(p.re, 14);
+        acc.im += vol_rnd(p.im, 14);
+      }
+      v[i][j].re = vol_sat(vol_rnd(-acc.re * y[i], 16 + k[i]), 30);
+      v[i][j].im = vol_sat(vol_rnd(-acc.im * y[i], 16 + k[i]), 30);
+    }
+  }
+
+  /* Scale by sqrt(1 + delta) */
+  vol_isq(65536 + (uint64_t)delta, 16, &yd, &kd);
+  cd = vol_rnd((65536 + (int64_t)delta) * yd, 16 + kd);
+  for (i = 0; i < nr; i++) {
+    for (j = 0; j <= i; j++) {
+      w[i][j].re = vol_sat(vol_rnd(v[i][j].re * cd, 16), 30);
+      w[i][j].im = vol_sat(vol_rnd(v[i][j].im * cd, 16), 30);
+    }
+  }
+}
+
+void vol_whiten_h(const vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT], const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS],
+                  int nr, int nt, vol_cplx_t hw[VOL_MAX_ANT][VOL_MAX_LAYERS])
+{
+  int r;
+  int s;
+  int l;
+
+  memset(hw, 0, sizeof(vol_cplx_t) * VOL_MAX_ANT * VOL_MAX_LAYERS);
+  for (r = 0; r < nr; r++) {
+    for (l = 0; l < nt; l++) {
+      vol_cplx_t acc = {0, 0};
+      for (s = 0; s <= r; s++) {
+        vol_cplx_t p = cmul(w[r][s], h[s][l]);
+        acc.re += p.re;
+        acc.im += p.im;
+      }
+      hw[r][l] = crnd_sat(acc, 14, 24);
+    }
+  }
+}
+
+void vol_whiten_y(const vol_cplx_t w[VOL_MAX_ANT][VOL_MAX_ANT], const vol_cplx_t y[VOL_MAX_ANT], int nr,
+                  vol_cplx_t yw[VOL_MAX_ANT])
+{
+  int r;
+  int s;
+
+  for (r = 0; r < VOL_MAX_ANT; r++) {
+    vol_cplx_t acc = {0, 0};
+    for (s = 0; s <= r && r < nr; s++) {
+      vol_cplx_t p = cmul(w[r][s], y[s]);
+      acc.re += p.re;
+      acc.im += p.im;
+    }
+    yw[r] = crnd_sat(acc, 14, 24);
+  }
+}
+
 /* Gram */
 
 void vol_gram(const vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS], int nr, int nt, int mod, const vol_grp_const_t *gc,

@@ -2,6 +2,7 @@
 """Fixed-point factors of the model against NumPy."""
 
 import ctypes
+import sys
 
 import numpy as np
 

@@ -1908,6 +1908,7 @@ module tb
 
   `include "dv/tb/tb_trellis.svh"
   `include "dv/tb/tb_linear.svh"
+  `include "dv/tb/tb_whiten.svh"
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -1965,6 +1966,7 @@ module tb
     if (selected("trellis_invariant")) test_trellis_invariant();
     if (selected("trellis_throughput")) test_trellis_throughput();
     if (selected("linear")) test_linear(job_count);
+    if (selected("whiten")) test_whiten(job_count);
 
     group = "tb_bus_model";
     check(group, protocol_errors == 0, $sformatf(

@@ -458,6 +458,38 @@ package vol_tb_pkg;
   // Job generator
   // ---------------------------------------------------------------------------
 
+  // Noise covariance of a group: the default white noise with random off-diagonal
+  // record entries, or a record that matches the drawn noise
+  typedef enum int {
+    CovPlain,
+    CovCorrelated,
+    CovNearSingular,
+    CovIndefinite,
+    CovZero
+  } vol_tb_cov_e;
+
+  // Lower Cholesky factor of a Hermitian positive definite matrix
+  function automatic void cholesky(int n, real a_re[4][4], real a_im[4][4], output real l_re[4][4],
+                                   output real l_im[4][4]);
+    l_re = '{default: 0.0};
+    l_im = '{default: 0.0};
+    for (int j = 0; j < n; j++) begin
+      real d = a_re[j][j];
+      for (int k = 0; k < j; k++) d -= l_re[j][k] * l_re[j][k] + l_im[j][k] * l_im[j][k];
+      l_re[j][j] = $sqrt(d > 0.0 ? d : 0.0);
+      for (int i = j + 1; i < n; i++) begin
+        real x_re = a_re[i][j];
+        real x_im = a_im[i][j];
+        for (int k = 0; k < j; k++) begin
+          x_re -= l_re[i][k] * l_re[j][k] + l_im[i][k] * l_im[j][k];
+          x_im -= l_im[i][k] * l_re[j][k] - l_re[i][k] * l_im[j][k];
+        end
+        l_re[i][j] = l_re[j][j] > 0.0 ? x_re / l_re[j][j] : 0.0;
+        l_im[i][j] = l_re[j][j] > 0.0 ? x_im / l_re[j][j] : 0.0;
+      end
+    end
+  endfunction
+
   class vol_tb_gen;
     vol_tb_rng rng;
     longint unsigned next_addr;
@@ -476,6 +508,7 @@ package vol_tb_pkg;
     bit outer_only;  // corner points of the constellation only
     bit flat_gain;  // entries of magnitude channel_rms, layer 1 orthogonal to layer 0
     bit keep_labels;
+    vol_tb_cov_e cov_kind = CovPlain;
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -591,6 +624,66 @@ package vol_tb_pkg;
       outer_only = 0;
       flat_gain = 0;
       keep_labels = 0;
+      cov_kind = CovPlain;
+    endfunction
+
+    // Covariance of one group with mean diagonal sigma2 (r_*), and the record's copy (w_*)
+    function automatic void draw_covariance(int nr, real sigma2, output real r_re[4][4],
+                                            output real r_im[4][4], output real w_re[4][4],
+                                            output real w_im[4][4]);
+      real b_re[4][4];
+      real b_im[4][4];
+      real g_re[4];
+      real g_im[4];
+      real trace = 0.0;
+      r_re = '{default: 0.0};
+      r_im = '{default: 0.0};
+      for (int i = 0; i < nr; i++) begin
+        g_re[i] = 0.7071 * rng.normal();
+        g_im[i] = 0.7071 * rng.normal();
+        for (int j = 0; j < nr; j++) begin
+          b_re[i][j] = (i == j ? 1.0 : 0.0) + 0.6 * 0.7071 * rng.normal();
+          b_im[i][j] = 0.6 * 0.7071 * rng.normal();
+        end
+      end
+
+      // Form B B^H, or g g^H with a small loading
+      for (int i = 0; i < nr; i++) begin
+        for (int j = 0; j < nr; j++) begin
+          if (cov_kind == CovCorrelated) begin
+            for (int k = 0; k < nr; k++) begin
+              r_re[i][j] += b_re[i][k] * b_re[j][k] + b_im[i][k] * b_im[j][k];
+              r_im[i][j] += b_im[i][k] * b_re[j][k] - b_re[i][k] * b_im[j][k];
+            end
+          end else begin
+            r_re[i][j] = g_re[i] * g_re[j] + g_im[i] * g_im[j] + (i == j ? 1e-3 : 0.0);
+            r_im[i][j] = g_im[i] * g_re[j] - g_re[i] * g_im[j];
+          end
+        end
+        trace += r_re[i][i];
+      end
+      for (int i = 0; i < nr; i++) begin
+        for (int j = 0; j < nr; j++) begin
+          r_re[i][j] *= sigma2 * real'(nr) / trace;
+          r_im[i][j] *= sigma2 * real'(nr) / trace;
+        end
+      end
+
+      // Raise the off-diagonal entries of a rank-one record above the bound of a positive definite matrix
+      w_re = r_re;
+      w_im = r_im;
+      for (int i = 0; i < nr; i++) begin
+        for (int j = 0; j < nr; j++) begin
+          if (cov_kind == CovIndefinite && i != j) begin
+            w_re[i][j] *= 1.05;
+            w_im[i][j] *= 1.05;
+          end
+          if (cov_kind == CovZero) begin
+            w_re[i][j] = 0.0;
+            w_im[i][j] = 0.0;
+          end
+        end
+      end
     endfunction
 
     // Write channel entries, group records, samples and a priori LLRs
@@ -606,6 +699,8 @@ package vol_tb_pkg;
       int exp_cov[];
       int exp_sym[][14];
       int corners[$];
+      real noise_re[][4][4];
+      real noise_im[][4][4];
 
       if (set_noise) begin
         h_rms  = channel_rms;
@@ -616,6 +711,8 @@ package vol_tb_pkg;
       exp_ch = new[job.num_groups()];
       exp_cov = new[job.num_groups()];
       exp_sym = new[job.num_groups()];
+      noise_re = new[job.num_groups()];
+      noise_im = new[job.num_groups()];
       job.tx_label.delete();
 
       // List the corner labels
@@ -674,14 +771,46 @@ package vol_tb_pkg;
           exp_cov[g] = cov_exponent;
         end
         r_mant = noise_free ? 0.0 : sigma2 * $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g]));
-        for (int r = 0; r < 4; r++) begin
-          int diag = int'(r_mant * (0.9 + 0.2 * rng.uniform()));
-          if (diag > 65535) diag = 65535;
-          put16(base + longint'(2 * r), (r < job.nr) ? diag : rng.range(0, 65535));
-        end
-        for (int i = 0; i < 6; i++) begin
-          put16(base + 8 + longint'(4 * i), rng.range(-200, 200));
-          put16(base + 10 + longint'(4 * i), rng.range(-200, 200));
+        if (cov_kind == CovPlain) begin
+          for (int r = 0; r < 4; r++) begin
+            int diag = int'(r_mant * (0.9 + 0.2 * rng.uniform()));
+            if (diag > 65535) diag = 65535;
+            put16(base + longint'(2 * r), (r < job.nr) ? diag : rng.range(0, 65535));
+          end
+          for (int i = 0; i < 6; i++) begin
+            put16(base + 8 + longint'(4 * i), rng.range(-200, 200));
+            put16(base + 10 + longint'(4 * i), rng.range(-200, 200));
+          end
+        end else begin
+          real r_re[4][4];
+          real r_im[4][4];
+          real w_re[4][4];
+          real w_im[4][4];
+          real largest = 0.0;
+          real scale;
+          int i = 0;
+          draw_covariance(job.nr, sigma2, r_re, r_im, w_re, w_im);
+          cholesky(job.nr, r_re, r_im, noise_re[g], noise_im[g]);
+
+          // Take the least covariance exponent at which every entry fits
+          foreach (w_re[r, s]) begin
+            if (w_re[r][s] > largest) largest = w_re[r][s];
+            if (-w_re[r][s] > largest) largest = -w_re[r][s];
+            if (w_im[r][s] > largest) largest = w_im[r][s];
+            if (-w_im[r][s] > largest) largest = -w_im[r][s];
+          end
+          exp_cov[g] = 0;
+          while (exp_cov[g] < 15 && largest * $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g])) >= 32000.0)
+          exp_cov[g]++;
+          scale = $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g]));
+          for (int r = 0; r < 4; r++) begin
+            put16(base + longint'(2 * r), (r < job.nr) ? int'(w_re[r][r] * scale) : rng.range(0, 65535));
+            for (int s = r + 1; s < 4; s++) begin
+              put16(base + 8 + longint'(4 * i), sat16(w_re[r][s] * scale));
+              put16(base + 10 + longint'(4 * i), sat16(w_im[r][s] * scale));
+              i++;
+            end
+          end
         end
         vol_mem_wr(base + 32, 8'(exp_ch[g] | (exp_cov[g] << 4)));
         for (int s = 0; s < 14; s++) begin
@@ -703,6 +832,8 @@ package vol_tb_pkg;
           int re = s * job.nsc + k;
           real x_re[4];
           real x_im[4];
+          real z_re[4];
+          real z_im[4];
           real gain = $pow(2.0, real'(exp_ch[g] - exp_sym[g][s]));
           for (int l = 0; l < job.nt; l++) begin
             int label = rng.range(0, (1 << job.q) - 1);
@@ -729,10 +860,22 @@ package vol_tb_pkg;
             end
           end
           for (int r = 0; r < job.nr; r++) begin
-            real y_re = 0.7071 * $sqrt(sigma2) * rng.normal();
-            real y_im = 0.7071 * $sqrt(sigma2) * rng.normal();
+            z_re[r] = 0.7071 * rng.normal();
+            z_im[r] = 0.7071 * rng.normal();
+          end
+          for (int r = 0; r < job.nr; r++) begin
+            real y_re = $sqrt(sigma2) * z_re[r];
+            real y_im = $sqrt(sigma2) * z_im[r];
             int offset = (re * job.nr + r) * 4;
             longint unsigned addr = job.y_addr + 64'(offset);
+            if (cov_kind != CovPlain && cov_kind != CovZero) begin
+              y_re = 0.0;
+              y_im = 0.0;
+              for (int k = 0; k <= r; k++) begin
+                y_re += noise_re[g][r][k] * z_re[k] - noise_im[g][r][k] * z_im[k];
+                y_im += noise_re[g][r][k] * z_im[k] + noise_im[g][r][k] * z_re[k];
+              end
+            end
             if (noise_free) begin
               y_re = 0.0;
               y_im = 0.0;
