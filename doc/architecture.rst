@@ -195,10 +195,11 @@ Each stream below is issued in job order, and within a job in the order
 given. The order between different streams is set by the timing rules of the
 next section only.
 
-For every group of a good job, one prep command and two reads are presented
-together.
+For every group of a good job, the prep command and the group record read are
+presented together. The channel read of the group is presented later, when
+the group's half is free (see Timing rules).
 
-.. list-table:: Commands of group g at prep
+.. list-table:: Commands of group g
    :header-rows: 1
    :widths: 25 75
 
@@ -277,8 +278,15 @@ therefore issued at least 192 cycles before its first token, which covers
 100 cycles of memory latency. The memory master applies its own
 backpressure on top of this window.
 
-The prep of a group is presented when the commands of the group before it
-have all been accepted and its half is free for it. A half is free when it
+The prep command and group record read of a group are presented when those of
+the group before it have been accepted and the channel read of the group two
+places before it in the stream has been presented. They run up to two groups
+ahead of the channel reads, so that ``vol_ingest`` can compute the group's
+whitening matrix before its channel entries arrive. The channel read of a
+group is presented when the channel read of the group before it has been
+accepted and its half is free for it. ``vol_ingest`` sends the header of a
+group only after the group's first channel record has arrived, so the factor
+unit never sees a group before its half is free. A half is free when it
 holds no group, or when it holds exactly one group whose first token of its
 last symbol has been issued. A half stops holding a group when ``vol_chbuf``
 reports the release of that half, which it does after it has read the
@@ -299,30 +307,36 @@ entry:
 
 A held write stalls only the prep path, and the older group's reads never
 depend on it, because every read command of its last symbol was issued before
-the newer prep started. This rule also bounds the number of group contexts
-that ``vol_ingest`` holds before their first token to three.
+the channel read of the newer group. This rule also bounds the number of group
+contexts that ``vol_ingest`` holds before their first token to three.
 
 Prep and detect time per shape
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Detection of group ``g`` takes ``Det_g = n_g * NSYM * L`` cycles. Prep
 delivers the first entry of a group ``T_first = T_mem + T_prep`` cycles after
-its prep command and one entry every ``c`` cycles after that, where ``T_mem``
+its channel read and one entry every ``c`` cycles after that, where ``T_mem``
 is the read latency of the group's channel records and ``T_prep`` the latency
 of the prep path. The prep path is sized for ``T_prep + 48c`` of at most 192
 cycles at ``NT`` of 1 or 2, and for ``c = 12`` at ``NT`` of 3 and 4.
 
+The whitening matrix takes 61, 78 or 96 cycles at ``NR`` of 2, 3 or 4 after
+the group record arrives. Because the record is read with the prep command,
+two groups ahead of the channel read, this time is spent while earlier
+groups are detected and is not part of ``T_prep``, as long as the two groups
+before ``a`` below take longer than the whitening in detection.
+
 Take three consecutive groups ``a``, ``b`` and ``z`` of the token stream,
-where ``z`` uses the half of ``a``. The prep of ``z`` starts at the first
-token of the last symbol of ``a``, and the detection of ``z`` follows the
-last tokens of ``a`` and ``b``, so the first RE of ``z`` waits
+where ``z`` uses the half of ``a``. The channel read of ``z`` is presented at
+the first token of the last symbol of ``a``, and the detection of ``z``
+follows the last tokens of ``a`` and ``b``, so the first RE of ``z`` waits
 
   ``W = max(0, T_first - n_a * L - Det_b)``
 
 cycles, and later entries arrive in time as long as ``c`` is at most
-``L * 2^D``. Had the prep of ``z`` waited for the release of ``a``, it would
-start ``Δ`` cycles after the last token of ``a``, where ``Δ`` is the latency
-from a token to its chbuf read, and the wait would be
+``L * 2^D``. Had the channel read of ``z`` waited for the release of ``a``, it
+would start ``Δ`` cycles after the last token of ``a``, where ``Δ`` is the
+latency from a token to its chbuf read, and the wait would be
 ``max(0, T_first + Δ - Det_b)``. The table gives both for
 ``T_mem = 100``, ``T_prep = 90`` and ``L = 4``.
 
@@ -333,7 +347,7 @@ from a token to its chbuf read, and the wait would be
    * - Stream of jobs
      - ``n_a * L + Det_b``
      - ``W``
-     - ``W`` if prep waited for the release
+     - ``W`` if the channel read waited for the release
    * - 48 subcarriers, ``NSYM`` = 12 (use case 1)
      - 2496
      - 0

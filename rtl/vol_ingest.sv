@@ -78,8 +78,24 @@ module vol_ingest
     PrepNoise,
     PrepNormalize,
     PrepWhiten,
-    PrepHeader
+    PrepHand
   } prep_state_e;
+
+  // A prepared group waiting for its header, flags and values
+  typedef struct packed {
+    vol_prep_cmd_t cmd;
+    logic clamp;
+    logic poisoned;
+    logic floored;
+  } ready_flags_t;
+
+  typedef struct packed {
+    logic [N0MantW-1:0] n0_m;
+    logic signed [N0ExpW-1:0] n0_e;
+    logic [ExpW-1:0] exp_ch;
+    logic [MaxSym-1:0][ExpW-1:0] exp_sym;
+    vol_whiten_t coef;
+  } ready_grp_t;
 
   // ---------------------------------------------------------------------------
   // Preparation: group record and noise level
@@ -186,9 +202,9 @@ module vol_ingest
 
   assign below_floor = noise_zero || (noise_e < floor_e) || ((noise_e == floor_e) && (noise_m < floor_m));
 
-  // Step the group preparation. The next group's record is taken while the estimates of the
-  // current one still stream, and its header goes out right after the last of them, so the Gram
-  // unit sees no gap between groups.
+  // Step the group preparation. A group's record and whitening matrix are worked out while the
+  // group before it waits for its header, so the whitening latency stays off the prep path as
+  // long as the record is read early enough.
   logic ctx_push;
   logic ctx_full;
   logic hdr_fire;
@@ -197,11 +213,15 @@ module vol_ingest
   logic est_raw_valid;
   logic est_raw_ready;
   logic whiten_start_ready;
+  logic whiten_done;
+  logic hand_fire;
+  logic ready_valid_q;
 
   assign prep_ready_o = (prep_state_q == PrepIdle) && !ctx_full;
   assign grp_ready_o  = (prep_state_q == PrepRecord);
   assign hdr_fire     = hdr_valid_o && hdr_ready_i;
   assign ctx_push     = hdr_fire;
+  assign hand_fire    = (prep_state_q == PrepHand) && whiten_done && (!ready_valid_q || hdr_fire);
   assign est_fire     = est_raw_valid && est_raw_ready;
   assign est_end      = est_fire && (est_count_q == est_n_q - 1'b1);
 
@@ -240,11 +260,11 @@ module vol_ingest
         end
         PrepWhiten: begin
           if (whiten_start_ready) begin
-            prep_state_q <= PrepHeader;
+            prep_state_q <= PrepHand;
           end
         end
-        PrepHeader: begin
-          if (hdr_fire) begin
+        PrepHand: begin
+          if (hand_fire) begin
             prep_state_q <= PrepIdle;
           end
         end
@@ -276,7 +296,6 @@ module vol_ingest
   // Preparation: whitening matrix
   // ---------------------------------------------------------------------------
 
-  logic whiten_done;
   logic whiten_floored;
   vol_whiten_t whiten_coef;
   vol_whiten_t est_coef_q;
@@ -298,40 +317,81 @@ module vol_ingest
       .clamp_i      (clamp_q),
       .delta_i      (cmd_q.glob.delta),
       .done_valid_o (whiten_done),
-      .done_ready_i (hdr_fire),
+      .done_ready_i (hand_fire),
       .w_o          (whiten_coef),
       .floored_o    (whiten_floored)
   );
 
-  // Keep the matrix of the group whose estimates stream
-  always_ff @(posedge clk_i) begin
-    if (hdr_fire) begin
-      est_coef_q <= whiten_coef;
+  // ---------------------------------------------------------------------------
+  // Prepared group and header
+  // ---------------------------------------------------------------------------
+
+  // Only the header fields and the clip level are read
+  // verilator lint_off UNUSEDSIGNAL
+  ready_flags_t ready_flags_q;
+  // verilator lint_on UNUSEDSIGNAL
+  ready_grp_t   ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_valid_q <= 1'b0;
+      ready_flags_q <= '0;
+    end else if (hand_fire) begin
+      ready_valid_q <= 1'b1;
+      ready_flags_q <= '{
+          cmd: cmd_q,
+          clamp: clamp_q,
+          poisoned: rec_poisoned_q,
+          floored: whiten_floored
+      };
+    end else if (hdr_fire) begin
+      ready_valid_q <= 1'b0;
     end
   end
 
-  // Emit the group header
-  assign hdr_valid_o = (prep_state_q == PrepHeader) && !est_busy_q && whiten_done;
+  always_ff @(posedge clk_i) begin
+    if (hand_fire) begin
+      ready_q <= '{
+          n0_m: n0_m_q,
+          n0_e: n0_e_q,
+          exp_ch: rec_q.exp_ch,
+          exp_sym: rec_q.exp_sym,
+          coef: whiten_coef
+      };
+    end
+  end
+
+  // Keep the matrix of the group whose estimates stream
+  always_ff @(posedge clk_i) begin
+    if (hdr_fire) begin
+      est_coef_q <= ready_q.coef;
+    end
+  end
+
+  // Emit the header once the group's first channel record is in. The prep command and record
+  // run ahead of the channel read, which alone waits for the free half, so the header must not
+  // reach the factor unit before that read.
+  assign hdr_valid_o = ready_valid_q && !est_busy_q && ch_valid_i;
 
   always_comb begin
     hdr_o = '0;
-    hdr_o.job = cmd_q.job;
-    hdr_o.half = cmd_q.half;
-    hdr_o.n_est = cmd_q.n_est;
-    hdr_o.n0_m = n0_m_q;
-    hdr_o.n0_e = n0_e_q;
-    hdr_o.clamp = clamp_q;
-    hdr_o.exp_ch = rec_q.exp_ch;
-    hdr_o.exp_sym = rec_q.exp_sym;
-    hdr_o.pivot_floor = cmd_q.glob.pivot_floor;
-    hdr_o.poisoned = rec_poisoned_q;
+    hdr_o.job = ready_flags_q.cmd.job;
+    hdr_o.half = ready_flags_q.cmd.half;
+    hdr_o.n_est = ready_flags_q.cmd.n_est;
+    hdr_o.n0_m = ready_q.n0_m;
+    hdr_o.n0_e = ready_q.n0_e;
+    hdr_o.clamp = ready_flags_q.clamp;
+    hdr_o.exp_ch = ready_q.exp_ch;
+    hdr_o.exp_sym = ready_q.exp_sym;
+    hdr_o.pivot_floor = ready_flags_q.cmd.glob.pivot_floor;
+    hdr_o.poisoned = ready_flags_q.poisoned;
   end
 
   // Report a clamped group
-  assign clamp_valid_o  = hdr_fire && clamp_q;
-  assign clamp_jseq_o   = cmd_q.job.jseq;
-  assign whiten_valid_o = hdr_fire && whiten_floored;
-  assign whiten_jseq_o  = cmd_q.job.jseq;
+  assign clamp_valid_o  = hdr_fire && ready_flags_q.clamp;
+  assign clamp_jseq_o   = ready_flags_q.cmd.job.jseq;
+  assign whiten_valid_o = hdr_fire && ready_flags_q.floored;
+  assign whiten_jseq_o  = ready_flags_q.cmd.job.jseq;
 
   // ---------------------------------------------------------------------------
   // Preparation: channel estimates
@@ -353,11 +413,11 @@ module vol_ingest
       est_nr_q    <= '0;
       est_count_q <= '0;
     end else if (hdr_fire) begin
-      est_busy_q  <= cmd_q.n_est != '0;
-      est_half_q  <= cmd_q.half;
-      est_n_q     <= cmd_q.n_est;
-      est_nt_q    <= cmd_q.job.nt;
-      est_nr_q    <= cmd_q.job.nr;
+      est_busy_q  <= ready_flags_q.cmd.n_est != '0;
+      est_half_q  <= ready_flags_q.cmd.half;
+      est_n_q     <= ready_flags_q.cmd.n_est;
+      est_nt_q    <= ready_flags_q.cmd.job.nt;
+      est_nr_q    <= ready_flags_q.cmd.job.nr;
       est_count_q <= '0;
     end else if (est_fire) begin
       est_busy_q  <= !est_end;
@@ -471,10 +531,10 @@ module vol_ingest
   always_ff @(posedge clk_i) begin
     if (ctx_push) begin
       ctx_mem[ctx_wr_q] <= '{
-          exp_ch: rec_q.exp_ch,
-          exp_sym: rec_q.exp_sym,
-          clip_level: cmd_q.glob.clip_level,
-          coef: whiten_coef
+          exp_ch: ready_q.exp_ch,
+          exp_sym: ready_q.exp_sym,
+          clip_level: ready_flags_q.cmd.glob.clip_level,
+          coef: ready_q.coef
       };
     end
   end

@@ -58,6 +58,8 @@ module vol_seq
   localparam int unsigned BeatAddrLsb = $clog2(BeatBytes);
   localparam int unsigned HalfLoadW = 2;
   localparam int unsigned LlrDepth = 4;
+  localparam int unsigned PendDepth = 2;
+  localparam int unsigned PendPtrW = $clog2(PendDepth);
 
   typedef enum logic [1:0] {
     PrepIdle,
@@ -96,6 +98,13 @@ module vol_seq
     logic [AddrW-1:0] addr;
     logic [LenW-1:0] beats;
   } llr_cmd_t;
+
+  // A group whose prep has been issued and whose channel read waits for its half
+  typedef struct packed {
+    grp_ctx_t ctx;
+    logic [AddrW-1:0] ch_addr;
+    logic [LenW-1:0] ch_bytes;
+  } pend_grp_t;
 
   // Count distinct search prefixes per depth
   function automatic logic [2:0] prefixes(logic [2:0] nt, int unsigned depth);
@@ -198,6 +207,15 @@ module vol_seq
   logic half_free;
   logic prep_commit;
   logic prep_done;
+  logic ch_commit;
+  logic ch_done;
+
+  pend_grp_t pend_q[PendDepth];
+  pend_grp_t pend_head;
+  logic [PendPtrW-1:0] pend_wr_q;
+  logic [PendPtrW-1:0] pend_rd_q;
+  logic [PendPtrW:0] pend_count_q;
+  logic pend_full;
 
   logic [GrpPtrW-1:0] grp_wr_q;
   logic [GrpPtrW-1:0] grp_ck_q;
@@ -231,13 +249,11 @@ module vol_seq
   assign grp_est_first = grp_sc_first_q >> job_q.density;
   assign grp_n_est = EstIdxW'(grp_n >> job_q.density);
 
-  // Let a half take a new group when empty, or in the last symbol of its only group
-  assign half_free = (half_load_q[next_half_q] == '0) ||
-      ((half_load_q[next_half_q] == HalfLoadW'(1)) && half_last_q[next_half_q]);
-  assign grp_full = (grp_wr_q - grp_tok_q) == GrpPtrW'(GrpDepth);
-  assign prep_commit = (prep_state_q == PrepWait) && half_free && !grp_full;
-  assign prep_done = (prep_state_q == PrepIssue) && !prep_valid_o && !rd_grp_valid_q &&
-      !rd_ch_valid_q;
+  // Issue prep and group record up to two groups ahead of the channel read, so that the
+  // whitening matrix is ready before the group's half frees up
+  assign pend_full = pend_count_q == (PendPtrW + 1)'(PendDepth);
+  assign prep_commit = (prep_state_q == PrepWait) && !pend_full;
+  assign prep_done = (prep_state_q == PrepIssue) && !prep_valid_o && !rd_grp_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,25 +308,20 @@ module vol_seq
     end
   end
 
-  // Issue the prep command and the group reads
+  // Issue the prep command and the group record read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_valid_o   <= 1'b0;
       rd_grp_valid_q <= 1'b0;
-      rd_ch_valid_q  <= 1'b0;
     end else if (prep_commit) begin
       prep_valid_o   <= 1'b1;
       rd_grp_valid_q <= 1'b1;
-      rd_ch_valid_q  <= 1'b1;
     end else begin
       if (prep_ready_i) begin
         prep_valid_o <= 1'b0;
       end
       if (rd_ready_i[RdGroup]) begin
         rd_grp_valid_q <= 1'b0;
-      end
-      if (rd_ready_i[RdChannel]) begin
-        rd_ch_valid_q <= 1'b0;
       end
     end
   end
@@ -329,13 +340,6 @@ module vol_seq
       rd_grp_q.addr <= job_q.grp_addr + AddrW'({grp_num_q, 6'd0});
       rd_grp_q.bytes <= LenW'(64);
       rd_grp_q.rec_bytes <= 6'd32;
-
-      rd_ch_q.kind <= RdChannel;
-      rd_ch_q.jseq <= job_jseq_q;
-      rd_ch_q.addr <= job_q.ch_addr +
-          (job_ch_wide_q ? AddrW'({grp_est_first, 6'd0}) : AddrW'({grp_est_first, 5'd0}));
-      rd_ch_q.bytes <= job_ch_wide_q ? LenW'({grp_n_est, 6'd0}) : LenW'({grp_n_est, 5'd0});
-      rd_ch_q.rec_bytes <= 6'd32;
     end
   end
 
@@ -357,9 +361,66 @@ module vol_seq
     grp_new.llr_addr = job_q.llr_addr;
   end
 
+  // Queue the group for its channel read
+  logic [AddrW-1:0] grp_ch_addr;
+  logic [ LenW-1:0] grp_ch_bytes;
+
+  assign grp_ch_addr = job_q.ch_addr +
+      (job_ch_wide_q ? AddrW'({grp_est_first, 6'd0}) : AddrW'({grp_est_first, 5'd0}));
+  assign grp_ch_bytes = job_ch_wide_q ? LenW'({grp_n_est, 6'd0}) : LenW'({grp_n_est, 5'd0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_wr_q <= '0;
+      pend_rd_q <= '0;
+      pend_count_q <= '0;
+    end else begin
+      if (prep_commit) begin
+        pend_wr_q <= pend_wr_q + 1'b1;
+      end
+      if (ch_commit) begin
+        pend_rd_q <= pend_rd_q + 1'b1;
+      end
+      pend_count_q <= pend_count_q + (PendPtrW + 1)'(prep_commit) - (PendPtrW + 1)'(ch_commit);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (prep_done) begin
-      grp_q[grp_wr_q[GrpPtrW-2:0]] <= grp_new;
+    if (prep_commit) begin
+      pend_q[pend_wr_q] <= '{ctx: grp_new, ch_addr: grp_ch_addr, ch_bytes: grp_ch_bytes};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel read, once the group's half is free
+  // ---------------------------------------------------------------------------
+
+  // Let a half take a new group when empty, or in the last symbol of its only group
+  assign pend_head = pend_q[pend_rd_q];
+  assign half_free = (half_load_q[pend_head.ctx.half] == '0) ||
+      ((half_load_q[pend_head.ctx.half] == HalfLoadW'(1)) && half_last_q[pend_head.ctx.half]);
+  assign grp_full = (grp_wr_q - grp_tok_q) == GrpPtrW'(GrpDepth);
+  assign ch_commit = (pend_count_q != '0) && !rd_ch_valid_q && half_free && !grp_full;
+  assign ch_done = rd_ch_valid_q && rd_ready_i[RdChannel];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ch_valid_q <= 1'b0;
+    end else if (ch_commit) begin
+      rd_ch_valid_q <= 1'b1;
+    end else if (ch_done) begin
+      rd_ch_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ch_commit) begin
+      rd_ch_q.kind <= RdChannel;
+      rd_ch_q.jseq <= pend_head.ctx.job.jseq;
+      rd_ch_q.addr <= pend_head.ch_addr;
+      rd_ch_q.bytes <= pend_head.ch_bytes;
+      rd_ch_q.rec_bytes <= 6'd32;
+      grp_q[grp_wr_q[GrpPtrW-2:0]] <= pend_head.ctx;
     end
   end
 
@@ -600,14 +661,14 @@ module vol_seq
       half_load_q <= '0;
       half_last_q <= '0;
     end else begin
-      if (prep_done) begin
+      if (ch_done) begin
         grp_wr_q <= grp_wr_q + 1'b1;
       end
       for (int h = 0; h < 2; h++) begin
         half_load_q[h] <= half_load_q[h] +
-            HalfLoadW'(prep_commit && (next_half_q == 1'(h))) -
+            HalfLoadW'(ch_commit && (pend_head.ctx.half == 1'(h))) -
             HalfLoadW'(release_valid_i && (release_half_i == 1'(h)));
-        if (prep_commit && (next_half_q == 1'(h))) begin
+        if (ch_commit && (pend_head.ctx.half == 1'(h))) begin
           half_last_q[h] <= 1'b0;
         end else if (tok_opens_last_sym && (tk_ctx.half == 1'(h))) begin
           half_last_q[h] <= 1'b1;
@@ -729,8 +790,11 @@ module vol_seq
 `ifndef SYNTHESIS
   // Check the half rule and the group FIFO
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prep_commit |-> (half_load_q[next_half_q] == '0) ||
-      ((half_load_q[next_half_q] == HalfLoadW'(1)) && half_last_q[next_half_q]));
+      ch_commit |-> (half_load_q[pend_head.ctx.half] == '0) ||
+      ((half_load_q[pend_head.ctx.half] == HalfLoadW'(1)) && half_last_q[pend_head.ctx.half]));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pend_count_q <= (PendPtrW + 1)'(PendDepth));
 
   for (genvar h = 0; h < 2; h++) begin : gen_half_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) half_load_q[h] <= HalfLoadW'(2));
