@@ -5,7 +5,7 @@ comma := ,
 UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf \
 	tb_whiten
 UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
-TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_outer_points tb_malformed_timing tb_trellis_jobs \
+TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_short_streams tb_outer_points tb_malformed_timing tb_trellis_jobs \
 	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten
 ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
@@ -90,6 +90,9 @@ t-tb_top-verilator: $(LOGS)/expected.txt
 t-tb-throughput: $(LOGS)/expected.txt
 	$(call run_test,tb_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=throughput))
 
+t-tb-short-streams: $(LOGS)/expected.txt
+	$(call run_test,tb_short_streams,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=short_streams))
+
 t-tb-outer-points: $(LOGS)/expected.txt
 	$(call run_test,tb_outer_points,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,3,+seed=3 +test=outer_points))
 
@@ -121,7 +124,7 @@ t-tb-whiten: $(LOGS)/expected.txt
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
-test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-outer-points t-tb-malformed-timing \
+test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-short-streams t-tb-outer-points t-tb-malformed-timing \
 	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \
 	t-tb-whiten
 

@@ -1103,8 +1103,6 @@ module tb
     longint unsigned steady;
     real per_re;
     int res_nsym[3] = '{1, 2, 14};
-    int short_nsc[4] = '{48, 60, 96, 12};
-    int count = 16;
     group = "tb_throughput";
     $display("[%0d] throughput with a fixed 100-cycle memory latency", cycle);
     set_mem_fixed(100);
@@ -1137,6 +1135,20 @@ module tb
             res_nsym[i], 1 << d, real'(total) / real'(4 * 96 * res_nsym[i]));
       end
     end
+  endtask
+
+  task automatic test_short_streams();
+    longint unsigned total;
+    longint unsigned single;
+    longint unsigned steady;
+    real per_re;
+    int short_nsc[4] = '{48, 60, 96, 12};
+    int count = 16;
+    group = "tb_short_streams";
+    $display("[%0d] short streams with a fixed 100-cycle memory latency", cycle);
+    set_mem_fixed(100);
+    reset_all();
+    start_block();
 
     // Compare short streams between the first and the last job end, where the first job's head
     // is left out, so the target of four cycles per RE holds exactly. Streams of NSC 12 are
@@ -1148,7 +1160,7 @@ module tb
         if (hung) return;
         per_re = real'(steady) / real'((count - 1) * short_nsc[i]);
         $display(
-            "make test, tb_throughput: 2x4 256-QAM exact, NSC %0d, NSYM 1, one estimate per %0d, %0d jobs: %.3f cycles/RE between the first and last job end (target %s)",
+            "make test, tb_short_streams: 2x4 256-QAM exact, NSC %0d, NSYM 1, one estimate per %0d, %0d jobs: %.3f cycles/RE between the first and last job end (target %s)",
             short_nsc[i], 1 << d, count, per_re, short_nsc[i] == 12 ? "none" : "4.00");
         if (short_nsc[i] != 12) begin
           check(group, steady <= 64'(4 * (count - 1) * short_nsc[i]), $sformatf(
@@ -1951,6 +1963,7 @@ module tb
     if (selected("reset")) test_reset();
     if (selected("invariant")) test_invariant();
     if (selected("throughput")) test_throughput();
+    if (selected("short_streams")) test_short_streams();
     if (selected("malformed_timing")) test_malformed_timing();
     if (selected("bus_error_more")) test_bus_error_more();
     if (selected("outer_points")) test_outer_points();
