@@ -55,7 +55,7 @@ accepts work it has room to finish. There is no global stall net.
    * - vol_dma
      - AXI4 master, read streams with 16 bursts outstanding, LLR and status writes, abort and drain on errors
    * - vol_ingest
-     - Exponent alignment, clip detection, noise level and its clamp
+     - Exponent alignment, clip detection, noise level and its clamp, noise whitening
    * - vol_gram
      - Scaled channel and loaded Gram matrix per estimate, matched filter per RE
    * - vol_chol
@@ -63,13 +63,13 @@ accepts work it has room to finish. There is no global stall net.
    * - vol_chbuf
      - Two halves of 48 estimate entries in single-port RAM, reused for every symbol of a group
    * - vol_mf
-     - Substitution per RE and ordering, unconstrained estimate, decision-feedback target
+     - Substitution per RE and ordering, unconstrained estimate, decision-feedback target, purge threshold, linear estimate and weight
    * - vol_trellis
      - The metric lanes and the trellis search around them
    * - vol_sweep
      - Exact-mode enumeration on the lanes with the decision-feedback slice
    * - vol_llr
-     - Per-RE cost tables, per-PAM minima, LLR scaling, extrinsic output, packing
+     - Per-RE cost tables, linear-mode metrics, per-PAM minima, LLR scaling, extrinsic output, packing
    * - vol_mon
      - Per-job and cumulative event counters, worst pivot, job cycle count
 
@@ -619,10 +619,6 @@ noise level is clamped to ``(m, e) = (m_f, e_f)`` and the group is flagged and
 counted. Otherwise ``(m, e) = (m_n, e_n)``. Because ``N0_FLOOR`` is at least
 1024 squared LSBs and the covariance fits 16 bits, ``e`` stays within 5 to 16.
 
-In this release the whitening matrix is the identity, and the off-diagonal
-entries of the covariance are read and ignored. The rules below specify the
-whitening that replaces it.
-
 Noise whitening
 ~~~~~~~~~~~~~~~
 
@@ -640,13 +636,14 @@ the mean, so that a zero covariance gives the identity::
     a      = 16384 - rnd((rho_00 + ... + rho_(NR-1)(NR-1)) * RCP[NR], 16)
     rho_rr = sat(rho_rr + max(a, 0), 18)
 
-The loaded matrix ``A = rho + rnd(DELTA, 2) I`` (upper entries the conjugates
-of the lower ones) is factored as ``A = L L^H`` with ``L`` lower triangular,
+The loaded matrix ``A = rho + rnd(DELTA, 2) I``, whose upper entries are the
+record's ``R_rs`` (``r < s``) and whose lower entries are their conjugates
+(``A_sr = conj(rho_rs)``), is factored as ``A = L L^H`` with ``L`` lower triangular,
 from the first antenna on, and each pivot is floored at the loading::
 
     for j = 0 .. NR-1:
         d_j        = A_jj - sum_{k<j} rnd(|L_jk|^2, 14)
-        d_j        = max(d_j, rnd(DELTA, 2))          floored: flag the group
+        d_j        = max(d_j, rnd(DELTA, 2))          flag the group when d_j < rnd(DELTA, 2)
         (y_j, k_j) = isq(d_j, 14)
         L_jj       = rnd(d_j * y_j, 16 + k_j)
         L_ij       = sat(rnd((A_ij - sum_{k<j} rnd(L_ik * conj(L_jk), 14)) * y_j,

@@ -25,10 +25,10 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - A per-level bias cost ``mcq2 ((L-1)^2 - a^2)`` enters the cost tables,
        and the decision-feedback target is scaled by ``kappa``.
      - ``test_model`` outer-point case per modulation and ``check_demod``
-       (single-layer signs against py3gpp and NumPy), both in ``make test``.
-       ``tb_outer_points`` runs noise-free outer points of every modulation
-       at one and two layers at the top level (known failure at one seed,
-       ``doc/known_issues.rst``).
+       (single-layer signs against py3gpp and NumPy, in exact and linear
+       mode), both in ``make test``. ``tb_outer_points`` runs noise-free outer
+       points of every modulation at one and two layers at the top level and
+       passes at seeds 1 to 3 since the scaled channel has ten fraction bits.
    * - DR-2
      - high
      - Factors scaled by ``2^-e`` with an unscaled matched filter collapse the
@@ -41,14 +41,21 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - medium
      - Linear-mode metrics in LLR units are scaled again by ``K_out``.
      - Linear metrics are formed in ``m D`` units like the lanes.
-     - Linear mode is not built (``doc/known_issues.rst``).
+     - The DR-3 block of ``test_model`` compares linear and exact mode on
+       well-conditioned REs with N0 over eight powers of four, three points
+       each, and ``tb_linear_sim`` checks linear jobs at ``NT`` 1 to 4
+       bit-exact against the model.
    * - DR-4
      - medium
      - Trellis minima taken over all orderings mix metrics with different
        rounding, so the exhaustive comparison passes by construction.
      - A layer's LLRs come only from its reference ordering, and the
        exhaustive reference uses that ordering's metric.
-     - Trellis mode is not built (``doc/known_issues.rst``).
+     - ``test_model`` compares the search with the model's exhaustive
+       reference (QPSK at ``NT`` 2 and 3, 16-QAM at ``NT`` 2, purge off,
+       ``U*P >= M^(NT-1)``), and ``tb_trellis_jobs`` (test
+       ``trellis_exhaustive``) checks the RTL against that reference at the
+       top level.
    * - DR-5
      - high
      - A reset with bursts outstanding while the memory is not reset lets stale
@@ -106,12 +113,14 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - An LLR unit taking 16 candidates per cycle needs 64 cycles per RE at
        four layers and 256-QAM.
      - Per-PAM minima are taken from every lane's metric in each cycle.
-     - Trellis throughput test (planned, trellis not built).
+     - ``tb_trellis_throughput``: ``U = P = 1`` at 4x4 64-QAM and 256-QAM
+       against the slot of 12 cycles.
    * - DR-12
      - medium
      - A (4,4,4) slot of 16 cycles leaves no margin against the target.
      - The slot is its 12 lane passes.
-     - Trellis throughput test (planned, trellis not built).
+     - ``tb_trellis_throughput``: 16 back-to-back (4,4,4) jobs at 4x4
+       16-QAM against 16 cycles/RE.
    * - DR-13
      - medium
      - ``N0_FLOOR = 0`` with a zero covariance gives ``N0 = 0`` and no scale.
@@ -136,8 +145,9 @@ as "planned" does not exist yet, and its finding is open until it runs.
        are 65 times too confident.
      - When the clamp acts, the difference to the floor is added to the
        covariance diagonal before whitening (rule in ``doc/architecture.rst``).
-       The whitening is not built.
-     - Stress job with zero covariance (planned with the whitening).
+     - The whitening block of ``test_model`` (a zero covariance with the
+       clamp gives ``W = I``, and the job gives the LLRs of white noise at
+       ``N0_FLOOR``), ``tb_whiten_sim`` and the top-level ``tb_whiten``.
    * - R2-3
      - high
      - A group's context is overwritten by the next-but-one group while its
@@ -152,8 +162,12 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - A rounded covariance that is not positive definite makes a whitening
        pivot negative.
      - Whitening pivots are floored at the loading, with a flag and a counter
-       (rule in ``doc/architecture.rst``). The whitening is not built.
-     - Directed covariance case (planned with the whitening).
+       (rule in ``doc/architecture.rst``).
+     - The whitening block of ``test_model`` (rank-one covariances rounded
+       to coarse mantissas are flagged exactly when a double-precision pivot
+       falls below the loading), ``tb_whiten_sim`` (hostile covariances) and
+       the top-level ``tb_whiten`` (covariances that are not positive
+       definite, ``WHITEN`` and ``CNT_WHITEN`` against the model).
    * - R2-5
      - high
      - Groups of 48 and 12 subcarriers alternating at one symbol make detection
