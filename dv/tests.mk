@@ -6,7 +6,7 @@ UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_
 	tb_whiten
 UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_short_streams tb_outer_points tb_malformed_timing tb_trellis_jobs \
-	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten
+	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults
 ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status
@@ -121,12 +121,19 @@ t-tb-trellis-throughput: $(LOGS)/expected.txt
 t-tb-whiten: $(LOGS)/expected.txt
 	$(call run_test,tb_whiten,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=whiten))
 
+# Hostile input in every mode, and the job after each fault
+t-tb-stress: $(LOGS)/expected.txt
+	$(call run_test,tb_stress,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=stress))
+
+t-tb-faults: $(LOGS)/expected.txt
+	$(call run_test,tb_faults,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=faults))
+
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
 test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-short-streams t-tb-outer-points t-tb-malformed-timing \
 	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \
-	t-tb-whiten
+	t-tb-whiten t-tb-stress t-tb-faults
 
 # The top-level testbench in Verilator, outside make test because the C++
 # build of the whole design takes about 20 minutes on eight cores

@@ -1919,6 +1919,7 @@ module tb
   endtask
 
   `include "dv/tb/tb_trellis.svh"
+  `include "dv/tb/tb_stress.svh"
   `include "dv/tb/tb_linear.svh"
   `include "dv/tb/tb_whiten.svh"
 
@@ -1978,6 +1979,8 @@ module tb
     if (selected("trellis_recovery")) test_trellis_recovery();
     if (selected("trellis_invariant")) test_trellis_invariant();
     if (selected("trellis_throughput")) test_trellis_throughput();
+    if (selected("stress")) test_stress();
+    if (selected("faults")) test_faults();
     if (selected("linear")) test_linear(job_count);
     if (selected("whiten")) test_whiten(job_count);
 

@@ -509,6 +509,10 @@ package vol_tb_pkg;
     bit flat_gain;  // entries of magnitude channel_rms, layer 1 orthogonal to layer 0
     bit keep_labels;
     vol_tb_cov_e cov_kind = CovPlain;
+    int column_edit;  // 1 zero, 2 copy of column_source, 3 scaled by column_gain
+    int column_layer;
+    int column_source;  // below column_layer
+    real column_gain;
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -625,6 +629,7 @@ package vol_tb_pkg;
       flat_gain = 0;
       keep_labels = 0;
       cov_kind = CovPlain;
+      column_edit = 0;
     endfunction
 
     // Covariance of one group with mean diagonal sigma2 (r_*), and the record's copy (w_*)
@@ -749,6 +754,22 @@ package vol_tb_pkg;
               h_re[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
               h_im[e][r][l] = real'(sat16(h_rms * 0.7071 * rng.normal()));
             end
+            if (column_edit != 0 && l == column_layer) begin
+              case (column_edit)
+                1: begin
+                  h_re[e][r][l] = 0.0;
+                  h_im[e][r][l] = 0.0;
+                end
+                2: begin
+                  h_re[e][r][l] = h_re[e][r][column_source];
+                  h_im[e][r][l] = h_im[e][r][column_source];
+                end
+                default: begin
+                  h_re[e][r][l] = real'(sat16(h_re[e][r][l] * column_gain));
+                  h_im[e][r][l] = real'(sat16(h_im[e][r][l] * column_gain));
+                end
+              endcase
+            end
             put16(base + 64'(offset), int'(h_re[e][r][l]));
             put16(base + 64'(offset + 2), int'(h_im[e][r][l]));
           end
@@ -800,11 +821,14 @@ package vol_tb_pkg;
             if (-w_im[r][s] > largest) largest = -w_im[r][s];
           end
           exp_cov[g] = 0;
-          while (exp_cov[g] < 15 && largest * $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g])) >= 32000.0)
+          while (exp_cov[g] < 15 && largest * $pow(
+              2.0, real'(2 * exp_ch[g] - exp_cov[g])
+          ) >= 32000.0)
           exp_cov[g]++;
           scale = $pow(2.0, real'(2 * exp_ch[g] - exp_cov[g]));
           for (int r = 0; r < 4; r++) begin
-            put16(base + longint'(2 * r), (r < job.nr) ? int'(w_re[r][r] * scale) : rng.range(0, 65535));
+            put16(base + longint'(2 * r), (r < job.nr) ? int'(w_re[r][r] * scale) : rng.range(
+                  0, 65535));
             for (int s = r + 1; s < 4; s++) begin
               put16(base + 8 + longint'(4 * i), sat16(w_re[r][s] * scale));
               put16(base + 10 + longint'(4 * i), sat16(w_im[r][s] * scale));
