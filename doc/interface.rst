@@ -702,6 +702,10 @@ response. When a job ends:
 * For a code other than OK, ``CNT_ERRORS`` is incremented, ``IRQ_STATUS.JOB_ERROR`` is set and an error-log entry with the tag, code, field and failing address is pushed.
 * For an error response on the status write, the record is lost, an error-log entry with code STATUS_ERR and address ``STATUS_ADDR`` is pushed and ``JOB_ERROR`` is set.
 
+An LLR write burst is issued only once all of its data beats are ready. A
+status write is issued ahead of every LLR burst of a later job that has not
+been issued yet, and it waits only for the LLR bursts already on the bus.
+
 When ``STATUS_ADDR`` is misaligned, the job ends with field 15 without a
 status record, at once after its last LLR write response (a malformed job
 has none).

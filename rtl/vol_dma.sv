@@ -347,33 +347,43 @@ module vol_dma
                    |-> w_last == (w_beat_q == 32'(aw_shadow_q[ShadowPtrW'(aw_shadow_rd_q)])))
   else $error("vol_dma: WLAST does not match AWLEN");
 
-  // Complete every write command once, in order
-  logic [JobSeqW:0] cmd_shadow_q[ShadowDepth];
-  int unsigned cmd_shadow_wr_q;
-  int unsigned cmd_shadow_rd_q;
+  // Complete every write command once, LLR commands in order and status
+  // writes in order. A status write may overtake queued LLR commands.
+  logic [JobSeqW:0] cmd_shadow_q[2][ShadowDepth];
+  int unsigned cmd_shadow_wr_q[2];
+  int unsigned cmd_shadow_rd_q[2];
+  logic cmd_kind_in;
+  logic cmd_kind_out;
+
+  assign cmd_kind_in  = wr_i.kind == WrStatus;
+  assign cmd_kind_out = done_kind == WrStatus;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_shadow_wr_q <= 0;
-      cmd_shadow_rd_q <= 0;
+      cmd_shadow_wr_q <= '{0, 0};
+      cmd_shadow_rd_q <= '{0, 0};
     end else begin
       if (wr_valid_i && wr_ready_o) begin
-        cmd_shadow_q[ShadowPtrW'(cmd_shadow_wr_q)] <= {wr_i.kind == WrStatus, wr_i.jseq};
-        cmd_shadow_wr_q <= cmd_shadow_wr_q + 1;
+        cmd_shadow_q[cmd_kind_in][ShadowPtrW'(cmd_shadow_wr_q[cmd_kind_in])] <= {
+          cmd_kind_in, wr_i.jseq
+        };
+        cmd_shadow_wr_q[cmd_kind_in] <= cmd_shadow_wr_q[cmd_kind_in] + 1;
       end
       if (wr_evt_valid && done_cmd) begin
-        cmd_shadow_rd_q <= cmd_shadow_rd_q + 1;
+        cmd_shadow_rd_q[cmd_kind_out] <= cmd_shadow_rd_q[cmd_kind_out] + 1;
       end
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_evt_valid && done_cmd |-> cmd_shadow_rd_q < cmd_shadow_wr_q
-                   && cmd_shadow_q[ShadowPtrW'(cmd_shadow_rd_q)]
-                   == {done_kind == WrStatus, done_jseq})
+                   wr_evt_valid && done_cmd |-> cmd_shadow_rd_q[cmd_kind_out] <
+                   cmd_shadow_wr_q[cmd_kind_out]
+                   && cmd_shadow_q[cmd_kind_out][ShadowPtrW'(cmd_shadow_rd_q[cmd_kind_out])]
+                   == {cmd_kind_out, done_jseq})
   else $error("vol_dma: write completion does not match the oldest open command");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cmd_shadow_wr_q - cmd_shadow_rd_q <= ShadowDepth)
+                   cmd_shadow_wr_q[0] - cmd_shadow_rd_q[0] <= ShadowDepth
+                   && cmd_shadow_wr_q[1] - cmd_shadow_rd_q[1] <= ShadowDepth)
   else $error("vol_dma: write command shadow overflow");
 `endif
 

@@ -48,6 +48,11 @@ module vol_dma_wr
   localparam int unsigned WrCountW = $clog2(WrOut + 1);
   localparam int unsigned AwDepth = 2;
   localparam int unsigned WDepth = 2;
+  localparam int unsigned CmdDepth = 4;
+  // Hold one full burst and four more beats, so that the next burst keeps filling while a
+  // full burst waits for its address
+  localparam int unsigned BufDepth = 20;
+  localparam int unsigned BufCountW = $clog2(BufDepth + 1);
 
   typedef struct packed {
     logic [BeatAddrW-1:0] addr;
@@ -76,6 +81,18 @@ module vol_dma_wr
     logic last;
   } wbeat_t;
 
+  typedef struct packed {
+    wbeat_t beat;
+    logic llr;
+    logic [JobSeqW-1:0] jseq;
+  } wout_t;
+
+  typedef struct packed {
+    logic [JobSeqW-1:0] jseq;
+    logic [BeatAddrW-1:0] addr;
+    logic [LenW-1:0] beats;
+  } llr_cmd_t;
+
   // Check the bus width of the build
   if (Cfg.axi_addr_w != AddrW || Cfg.axi_data_w != DataW) begin : gen_width_check
     $error("vol_dma_wr: Cfg bus widths must equal AddrW and DataW");
@@ -86,7 +103,6 @@ module vol_dma_wr
   // ---------------------------------------------------------------------------
 
   logic cmd_valid_q;
-  vol_wr_kind_e cmd_kind_q;
   logic [JobSeqW-1:0] cmd_jseq_q;
   logic [BeatAddrW-1:0] cmd_addr_q;
   logic [LenW-1:0] cmd_left_q;
@@ -95,13 +111,38 @@ module vol_dma_wr
   logic [BurstW-1:0] len_next;
   logic [PageW:0] page_room;
   logic status_valid_q;
+  logic status_pending_q;
+  logic [JobSeqW-1:0] status_jseq_q;
+  logic [BeatAddrW-1:0] status_addr_q;
   logic [DataW-1:0] status_data_q;
   logic status_sent;
 
   logic cmd_take;
   logic drop;
+  logic llr_issue;
+  logic status_issue;
   logic issue;
   logic cmd_done;
+
+  logic cq_full;
+  logic cq_empty;
+  // Only empty and full are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(CmdDepth+1)-1:0] cq_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic cq_push;
+  logic cq_pop;
+  llr_cmd_t cq_push_data;
+  llr_cmd_t cq_head;
+
+  logic buf_full;
+  logic buf_empty;
+  logic [BufCountW-1:0] buf_count;
+  logic buf_pop;
+  wbeat_t buf_push_data;
+  wbeat_t buf_head;
+  logic [BufCountW-1:0] claimed_q;
+  logic [BufCountW-1:0] unclaimed;
 
   logic aw_full;
   logic aw_empty;
@@ -123,9 +164,26 @@ module vol_dma_wr
   wburst_t wq_push;
   wburst_t wq_head;
 
-  // Hold one status beat at a time
-  assign wr_ready_o = !cmd_valid_q && !status_valid_q;
-  assign cmd_take   = wr_valid_i && wr_ready_o;
+  // Take LLR commands into a queue and hold one status beat at a time
+  assign wr_ready_o = !cq_full && !status_valid_q;
+  assign cmd_take = wr_valid_i && wr_ready_o;
+  assign cq_push = cmd_take && wr_i.kind == WrLlr;
+  assign cq_push_data = '{jseq: wr_i.jseq, addr: wr_i.addr[AddrW-1:BeatOffW], beats: wr_i.beats};
+
+  vol_dma_fifo #(
+      .Depth (CmdDepth),
+      .data_t(llr_cmd_t)
+  ) u_cmd_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (cq_push),
+      .data_i (cq_push_data),
+      .pop_i  (cq_pop),
+      .data_o (cq_head),
+      .empty_o(cq_empty),
+      .full_o (cq_full),
+      .count_o(cq_count)
+  );
 
   // Limit burst to 16 beats and the 4 KB page
   always_comb begin
@@ -139,28 +197,52 @@ module vol_dma_wr
     end
   end
 
+  // Buffer LLR beats. A burst is issued only once all of its beats are here, so that a status
+  // write never waits behind a burst whose data has not been detected yet.
+  assign buf_push_data = '{data: beat_i.data, strb: beat_i.strb, last: beat_i.last};
+  assign beat_ready_o  = !buf_full;
+
+  vol_dma_fifo #(
+      .Depth (BufDepth),
+      .data_t(wbeat_t)
+  ) u_beat_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (beat_valid_i && beat_ready_o),
+      .data_i (buf_push_data),
+      .pop_i  (buf_pop),
+      .data_o (buf_head),
+      .empty_o(buf_empty),
+      .full_o (buf_full),
+      .count_o(buf_count)
+  );
+
+  assign unclaimed = buf_count - claimed_q;
+
   // Drop LLR bursts of a poisoned job but still send its status write
-  assign drop = poison_i[cmd_jseq_q] && cmd_kind_q == WrLlr;
-  assign issue = cmd_valid_q && len_valid_q && !track_full && (drop || !aw_full);
+  assign drop = poison_i[cmd_jseq_q];
+  assign status_issue = status_pending_q && !track_full && !aw_full;
+  assign llr_issue = cmd_valid_q && len_valid_q && !track_full && (drop || !aw_full) &&
+                     (unclaimed >= BufCountW'(len_q)) && !status_issue;
+  assign issue = status_issue || llr_issue;
   assign cmd_done = cmd_left_q == LenW'(len_q);
+  assign cq_pop = !cq_empty && (!cmd_valid_q || (llr_issue && cmd_done));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_valid_q <= 1'b0;
-      cmd_kind_q  <= WrLlr;
       cmd_jseq_q  <= '0;
       cmd_addr_q  <= '0;
       cmd_left_q  <= '0;
       len_valid_q <= 1'b0;
       len_q       <= '0;
-    end else if (cmd_take) begin
+    end else if (cq_pop) begin
       cmd_valid_q <= 1'b1;
-      cmd_kind_q  <= wr_i.kind;
-      cmd_jseq_q  <= wr_i.jseq;
-      cmd_addr_q  <= wr_i.addr[AddrW-1:BeatOffW];
-      cmd_left_q  <= wr_i.beats;
+      cmd_jseq_q  <= cq_head.jseq;
+      cmd_addr_q  <= cq_head.addr;
+      cmd_left_q  <= cq_head.beats;
       len_valid_q <= 1'b0;
-    end else if (issue) begin
+    end else if (llr_issue) begin
       cmd_valid_q <= !cmd_done;
       cmd_addr_q  <= cmd_addr_q + BeatAddrW'(len_q);
       cmd_left_q  <= cmd_left_q - LenW'(len_q);
@@ -171,39 +253,72 @@ module vol_dma_wr
     end
   end
 
+  // Count buffered beats that belong to issued bursts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else begin
+      claimed_q <= claimed_q + (llr_issue ? BufCountW'(len_q) : '0) - BufCountW'(buf_pop);
+    end
+  end
+
   // Keep the status beat until the W engine sends it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_valid_q <= 1'b0;
-    end else if (cmd_take && wr_i.kind == WrStatus) begin
-      status_valid_q <= 1'b1;
-    end else if (status_sent) begin
-      status_valid_q <= 1'b0;
+      status_valid_q   <= 1'b0;
+      status_pending_q <= 1'b0;
+    end else begin
+      if (cmd_take && wr_i.kind == WrStatus) begin
+        status_valid_q <= 1'b1;
+      end else if (status_sent) begin
+        status_valid_q <= 1'b0;
+      end
+      if (cmd_take && wr_i.kind == WrStatus) begin
+        status_pending_q <= 1'b1;
+      end else if (status_issue) begin
+        status_pending_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (cmd_take && wr_i.kind == WrStatus) begin
+      status_jseq_q <= wr_i.jseq;
+      status_addr_q <= wr_i.addr[AddrW-1:BeatOffW];
       status_data_q <= wr_i.status_data;
     end
   end
 
   // Queue the burst for the address, data and response paths
-  assign aw_push = '{addr: cmd_addr_q, len: LenFieldW'(len_q - 1'b1)};
-  assign wq_push = '{
+  always_comb begin
+    if (status_issue) begin
+      aw_push = '{addr: status_addr_q, len: '0};
+      wq_push = '{len: '0, drop: 1'b0, status: 1'b1, cmd_last: 1'b1, jseq: status_jseq_q};
+      track_push = '{
+          jseq: status_jseq_q,
+          kind: WrStatus,
+          cmd_last: 1'b1,
+          phantom: 1'b0,
+          addr: status_addr_q
+      };
+    end else begin
+      aw_push = '{addr: cmd_addr_q, len: LenFieldW'(len_q - 1'b1)};
+      wq_push = '{
           len: LenFieldW'(len_q - 1'b1),
           drop: drop,
-          status: cmd_kind_q == WrStatus,
+          status: 1'b0,
           cmd_last: cmd_done,
           jseq: cmd_jseq_q
       };
-  assign track_push = '{
+      track_push = '{
           jseq: cmd_jseq_q,
-          kind: cmd_kind_q,
+          kind: WrLlr,
           cmd_last: cmd_done,
           phantom: drop,
           addr: cmd_addr_q
       };
+    end
+  end
 
   vol_dma_fifo #(
       .Depth (AwDepth),
@@ -211,7 +326,7 @@ module vol_dma_wr
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (issue && !drop),
+      .push_i (status_issue || (llr_issue && !drop)),
       .data_i (aw_push),
       .pop_i  (aw_valid_o && aw_ready_i),
       .data_o (aw_head),
@@ -276,8 +391,8 @@ module vol_dma_wr
   logic wout_empty;
   logic [$clog2(WDepth+1)-1:0] wout_count;
   logic wout_push;
-  wbeat_t wout_beat;
-  wbeat_t wout_head;
+  wout_t wout_beat;
+  wout_t wout_head;
 
   // Start a burst's data only after its address was accepted
   assign head_ready = !wq_empty && (wq_head.drop || aw_credit_q != '0);
@@ -286,11 +401,11 @@ module vol_dma_wr
     eng_step = 1'b0;
     if (eng_valid_q) begin
       if (eng_q.drop) begin
-        eng_step = beat_valid_i;
+        eng_step = !buf_empty;
       end else if (eng_q.status) begin
         eng_step = !wout_full;
       end else begin
-        eng_step = beat_valid_i && !wout_full;
+        eng_step = !buf_empty && !wout_full;
       end
     end
   end
@@ -298,7 +413,7 @@ module vol_dma_wr
   assign eng_end = eng_step && eng_beat_q == eng_q.len;
   assign eng_load = head_ready && (!eng_valid_q || eng_end);
   assign wq_pop = eng_load;
-  assign beat_ready_o = eng_valid_q && !eng_q.status && (eng_q.drop || !wout_full);
+  assign buf_pop = eng_step && !eng_q.status;
   assign status_sent = eng_step && eng_q.status;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -329,23 +444,25 @@ module vol_dma_wr
     end
   end
 
-  // Clear the strobes of a burst whose job failed after its address went out
+  // Queue W beats with their job
   assign wout_push = eng_step && !eng_q.drop;
 
   always_comb begin
-    wout_beat.last = eng_beat_q == eng_q.len;
+    wout_beat.llr = !eng_q.status;
+    wout_beat.jseq = eng_q.jseq;
+    wout_beat.beat.last = eng_beat_q == eng_q.len;
     if (eng_q.status) begin
-      wout_beat.data = status_data_q;
-      wout_beat.strb = '1;
+      wout_beat.beat.data = status_data_q;
+      wout_beat.beat.strb = '1;
     end else begin
-      wout_beat.data = beat_i.data;
-      wout_beat.strb = poison_i[eng_q.jseq] ? '0 : beat_i.strb;
+      wout_beat.beat.data = buf_head.data;
+      wout_beat.beat.strb = buf_head.strb;
     end
   end
 
   vol_dma_fifo #(
       .Depth (WDepth),
-      .data_t(wbeat_t)
+      .data_t(wout_t)
   ) u_w_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -358,10 +475,29 @@ module vol_dma_wr
       .count_o(wout_count)
   );
 
+  // Clear the strobes of an LLR beat whose job has failed when the beat is first presented.
+  // A beat that is already presented keeps its strobes until accepted, because W must not
+  // change before the handshake.
+  logic w_held_q;
+  logic w_clear_q;
+  logic w_clear;
+
+  assign w_clear = w_held_q ? w_clear_q : wout_head.llr && poison_i[wout_head.jseq];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_held_q  <= 1'b0;
+      w_clear_q <= 1'b0;
+    end else begin
+      w_held_q  <= w_valid_o && !w_ready_i;
+      w_clear_q <= w_clear;
+    end
+  end
+
   assign w_valid_o = !wout_empty;
-  assign w_data_o  = wout_head.data;
-  assign w_strb_o  = wout_head.strb;
-  assign w_last_o  = wout_head.last;
+  assign w_data_o  = wout_head.beat.data;
+  assign w_strb_o  = w_clear ? '0 : wout_head.beat.strb;
+  assign w_last_o  = wout_head.beat.last;
 
   // ---------------------------------------------------------------------------
   // Write responses
@@ -418,8 +554,18 @@ module vol_dma_wr
 
   // End the beat stream with the command
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   beat_valid_i && beat_ready_o |-> beat_i.last == (eng_q.cmd_last && eng_end))
+                   buf_pop |-> buf_head.last == (eng_q.cmd_last && eng_end))
   else $error("vol_dma_wr: beat last flag does not match the command length");
+
+  // Issue a burst only over beats already buffered
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed_q <= buf_count)
+  else $error("vol_dma_wr: burst issued ahead of its beats");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_pop |-> claimed_q != '0)
+  else $error("vol_dma_wr: beat taken for no issued burst");
+
+  // Issue a status burst only with its beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) status_issue |-> status_valid_q)
+  else $error("vol_dma_wr: status burst without its beat");
 
   // Keep data behind its address
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -714,9 +714,8 @@ module vol_seq
   );
 
   // Send a status write ahead of queued LLR commands, and only into an empty register while the
-  // memory master is ready. The master holds a status write until the LLR bursts before it have
-  // their data and takes nothing else meanwhile, so a status write left waiting here would hold
-  // up the running job's LLR commands.
+  // memory master is ready. The master queues LLR commands and issues the status write ahead of
+  // every LLR burst whose beats are not all buffered yet.
   assign wr_load = !wr_valid_o || wr_ready_i;
   assign stat_ready = !wr_valid_o && wr_ready_i;
   assign stat_take = stat_valid && stat_ready;
