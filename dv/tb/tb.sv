@@ -1293,9 +1293,27 @@ module tb
 
   task automatic test_bus_error_more();
     string places[3] = '{"channel read of the next job", "mid-burst sample read", "LLR write"};
+    bit watching = 1;
+    int unsigned lead_bytes = 0;
+    int unsigned beat_bytes = 0;
+    longint unsigned beat_first = 0;
+    longint unsigned beat_last = 0;
     group = "tb_bus_error_more";
     $display("[%0d] bus errors against clean runs, fixed 100-cycle latency", cycle);
     set_mem_fixed(100);
+
+    // Watch the leading job's LLR beats where they are handed to the memory master, because
+    // its bursts reach the bus only once their data is complete
+    fork
+      while (watching) begin
+        @(posedge clk);
+        if (u_dut.llr_dma_beat_valid && u_dut.llr_dma_beat_ready && beat_bytes < lead_bytes) begin
+          if (beat_first == 0) beat_first = cycle;
+          beat_last = cycle;
+          beat_bytes += $countones(u_dut.llr_dma_beat.strb);
+        end
+      end
+    join_none
     foreach (places[place]) begin
       vol_tb_job jobs[3];
       vol_tb_job failing;
@@ -1316,6 +1334,10 @@ module tb
         reset_all();
         start_block();
         late_writes = 0;
+        lead_bytes  = jobs[0].llr_bytes();
+        beat_bytes  = 0;
+        beat_first  = 0;
+        beat_last   = 0;
         foreach (jobs[i]) begin
           jobs[i].read_error  = 0;
           jobs[i].write_error = 0;
@@ -1370,20 +1392,20 @@ module tb
 
         // Check that the error hit where it was meant to
         if (run > 0) begin
-          int leading = region_index(jobs[0].llr_addr);
           check(group, place == 2 ? wr_err.fired : rd_err.fired,
                 "the bus error was never injected");
           failing.err_addr = place == 2 ? wr_err.burst_addr : rd_err.burst_addr;
           if (place == 0) begin
             check(group,
-                  leading >= 0 && regions[leading].first_write != 0 &&
-                  regions[leading].first_write < rd_err.fire_cycle &&
-                  rd_err.fire_cycle < regions[leading].last_write,
+                  beat_bytes == lead_bytes && beat_first < rd_err.fire_cycle &&
+                  rd_err.fire_cycle < beat_last,
                   $sformatf(
-                  "channel read of tag %0d at cycle %0d, outside the LLR writes of tag %0d",
+                  "channel read of tag %0d at cycle %0d, outside the LLR beats of tag %0d (cycles %0d to %0d)",
                   failing.tag,
                   rd_err.fire_cycle,
-                  jobs[0].tag
+                  jobs[0].tag,
+                  beat_first,
+                  beat_last
                   ));
           end
           if (place == 1) begin
@@ -1411,6 +1433,7 @@ module tb
         end
       end
     end
+    watching = 0;
     disarm_errors();
   endtask
 

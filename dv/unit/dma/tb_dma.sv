@@ -39,6 +39,10 @@ module tb_dma;
   int lat_max = 10;
   bit pace_mode = 1'b0;
 
+  // Stop W after the next WLAST until released
+  bit w_stall_armed = 1'b0;
+  bit w_stall = 1'b0;
+
   // Hold error beats and write responses
   bit pair_mode = 1'b0;
   int unsigned r_free_at = '1;
@@ -258,6 +262,7 @@ module tb_dma;
   typedef struct {
     longint unsigned beat_index;
     logic [31:0] strb;
+    int unsigned shown;
     int unsigned cycle;
   } wlog_t;
 
@@ -269,6 +274,8 @@ module tb_dma;
   longint unsigned wr_err_hits[$];
   int unsigned last_b_ready;
   int w_beat;
+  bit w_shown;
+  int unsigned w_shown_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,6 +287,7 @@ module tb_dma;
       axi_rsp.b_id <= '0;
       axi_rsp.b_resp <= '0;
       w_beat = 0;
+      w_shown = 1'b0;
       last_b_ready = 0;
     end else begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
@@ -294,8 +302,15 @@ module tb_dma;
       end
       axi_rsp.aw_ready <= chance(aw_ready_pct);
 
+      // Note the cycle in which each beat is first presented
+      if (axi_req.w_valid && !w_shown) begin
+        w_shown = 1'b1;
+        w_shown_at = cycle;
+      end
+
       // Apply each beat under its strobes
       if (axi_req.w_valid && axi_rsp.w_ready) begin
+        w_shown = 1'b0;
         if (aw_q.size() == 0) begin
           fail("W beat before its AW was accepted");
         end else begin
@@ -307,10 +322,15 @@ module tb_dma;
             if (axi_req.w_strb[i]) value[8*i+:8] = axi_req.w_data[8*i+:8];
           end
           mem[beat_index] = value;
-          w_log.push_back('{beat_index: beat_index, strb: axi_req.w_strb, cycle: cycle});
+          w_log.push_back('{beat_index: beat_index, strb: axi_req.w_strb, shown: w_shown_at,
+                          cycle: cycle});
           if (axi_req.w_last != (w_beat == aw_q[0].len)) fail("WLAST does not match AWLEN");
           if (axi_req.w_last) begin
             bresp_t response;
+            if (w_stall_armed) begin
+              w_stall_armed = 1'b0;
+              w_stall = 1'b1;
+            end
             response.addr = aw_q[0].addr;
             response.len  = aw_q[0].len;
             response.resp = AxiRespOkay;
@@ -330,7 +350,7 @@ module tb_dma;
           end
         end
       end
-      axi_rsp.w_ready <= chance(w_ready_pct);
+      axi_rsp.w_ready <= chance(w_ready_pct) && !w_stall;
 
       // Return responses in order
       if (axi_rsp.b_valid && axi_req.b_ready) begin
@@ -672,9 +692,16 @@ module tb_dma;
     end
   end
 
-  // Nothing leaves the block while it is in reset
+  // Check that nothing leaves the block in reset, from the second clock edge of the run on. At
+  // time zero a reset that starts low has no falling edge, so the flops keep their random
+  // initial values until the first clock edge, and this check would race with that edge.
+  bit clock_seen = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    clock_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && clock_seen) begin
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || rec_valid != '0 || evt_valid)
       begin
         fail("valid asserted during reset");
@@ -723,10 +750,8 @@ module tb_dma;
     end
   endtask
 
-  vol_wr_beat_t beat_later_q[$];
-
   task automatic push_write(logic [3:0] jseq, longint unsigned addr, int beats,
-                            bit must_drop = 1'b0, int held = 0);
+                            bit must_drop = 1'b0);
     vol_wr_cmd_t cmd;
     cmd = '0;
     cmd.kind = WrLlr;
@@ -741,11 +766,7 @@ module tb_dma;
       for (int w = 0; w < 8; w++) item.data[32*w+:32] = $urandom();
       item.strb = $urandom();
       item.last = b == beats - 1;
-      if (b < beats - held) begin
-        beat_drv_q.push_back(item);
-      end else begin
-        beat_later_q.push_back(item);
-      end
+      beat_drv_q.push_back(item);
       check.beat_index = (addr >> 5) + longint'(b);
       check.old_beat = mem_beat(check.beat_index);
       check.data = item.data;
@@ -1060,18 +1081,25 @@ module tb_dma;
   task automatic test_write_error();
     int bursts;
     int zero_beats;
+    int early_beats;
+    int unsigned error_cycle;
+    longint unsigned open_first;
+    longint unsigned open_last;
     begin_test("DECERR on a write response while another job runs");
-    set_knobs(80, 30, 60);
+    set_knobs(80, 100, 150);
     job_may_fail[7] = 1'b1;
 
-    // Hold the beats of later bursts until the error is back
+    // Stall W after the failing burst, so that the next burst is open when the error is back
     wr_err_inject[64'h0300_0000/32] = AxiRespDecerr;
-    push_write(4'd7, 64'h0300_0000, 48, 1'b0, 32);
+    w_stall_armed = 1'b1;
+    push_write(4'd7, 64'h0300_0000, 48);
     push_read(int'(RdChannel), 4'd8, 64'h0302_0000, 2000, 32);
     push_read(int'(RdSample), 4'd7, 64'h0303_0000, 300, 16);
     wait_error(4'd7);
-    for (int i = 0; i < 32; i++) wr_checks[16+i].must_drop = 1'b1;
-    while (beat_later_q.size() > 0) beat_drv_q.push_back(beat_later_q.pop_front());
+    error_cycle = err_log[0].cycle;
+    bursts = count_bursts(aw_log, 64'h0300_0000 + 16 * 32, 32 * 32);
+    $display("[%0d] tb_dma: %0d later bursts of job 7 open at the error", cycle, bursts);
+    w_stall = 1'b0;
 
     push_write(4'd8, 64'h0301_0000, 20);
     push_write(4'd7, 64'h0304_0000, 30, 1'b1);
@@ -1079,6 +1107,19 @@ module tb_dma;
     push_read(int'(RdSample), 4'd8, 64'h0306_0000 + 16, 512, 16);
     push_write(4'd8, 64'h0307_0000, 12);
     wait_idle("write error");
+
+    // Expect the later beats of job 7 dropped, except a beat presented before the error
+    open_first = 64'h0300_0000 / 32 + 16;
+    open_last  = 64'h0300_0000 / 32 + 47;
+    for (int i = 0; i < 32; i++) wr_checks[16+i].must_drop = 1'b1;
+    foreach (w_log[i]) begin
+      if (w_log[i].beat_index >= open_first && w_log[i].beat_index <= open_last &&
+          w_log[i].shown <= error_cycle) begin
+        int slot;
+        slot = 16 + int'(w_log[i].beat_index - open_first);
+        wr_checks[slot].must_drop = 1'b0;
+      end
+    end
     check_writes();
 
     if (err_log.size() != 1 || wr_err_hits.size() != 1) begin
@@ -1098,17 +1139,25 @@ module tb_dma;
     bursts = count_bursts(ar_log, 64'h0305_0000, 128);
     if (bursts != 0) fail($sformatf("%0d read bursts of a poisoned job", bursts));
 
-    // Bursts opened before the error finish with empty strobes
-    zero_beats = 0;
+    // Finish bursts opened before the error with empty strobes. Only the beat on the bus at
+    // the error may keep its strobes, because W must not change before the handshake.
+    zero_beats  = 0;
+    early_beats = 0;
     foreach (w_log[i]) begin
-      if (w_log[i].beat_index >= 64'h0300_0000 / 32 + 16 && w_log[i].beat_index < 64'h0300_0000 / 32 + 48)
-      begin
-        if (w_log[i].strb != '0) fail("beat after the error written with strobes");
-        zero_beats++;
+      if (w_log[i].beat_index >= open_first && w_log[i].beat_index <= open_last) begin
+        if (w_log[i].shown <= error_cycle) begin
+          early_beats++;
+        end else begin
+          if (w_log[i].strb != '0) fail("beat after the error written with strobes");
+          zero_beats++;
+        end
       end
     end
-    $display("[%0d] tb_dma: %0d beats with empty strobes after the error", cycle, zero_beats);
+    $display("[%0d] tb_dma: %0d beats with empty strobes after the error, %0d presented before it",
+             cycle, zero_beats, early_beats);
     if (zero_beats == 0) fail("no open burst finished with empty strobes");
+    if (early_beats > 1)
+      fail($sformatf("%0d beats of the open burst left before the error", early_beats));
 
     push_status(4'd7, 64'h0308_0000);
     wait_idle("status after write error");
