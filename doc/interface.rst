@@ -742,7 +742,7 @@ Bus errors
 An SLVERR or DECERR on any read beat or write response of a job affects that
 job alone, and the job keeps its normal schedule:
 
-* The job issues no further bursts, and write bursts already started are completed with all-zero strobes.
+* The job issues no further bursts, and write bursts already started are completed with all-zero strobes, except a beat that is already presented on W when the error is reported, which keeps its strobes until it is accepted.
 * Its outstanding read data and write responses are collected and discarded.
 * Its remaining input is replaced by zeros, and its REs are processed but their LLRs are not written. LLRs written before the error stay in memory.
 * It ends at its normal time with READ_ERR or WRITE_ERR, and the status record is still written with that code and the poisoned event flag for a read error.
