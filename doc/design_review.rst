@@ -99,7 +99,8 @@ as "planned" does not exist yet, and its finding is open until it runs.
        8 cycles per RE.
      - Preparation takes one estimate (both orderings) per 4 cycles at
        ``NT <= 2``.
-     - ``tb_throughput`` prints cycles per RE at densities 1, 2 and 4.
+     - ``tb_throughput`` prints cycles per RE at densities 1, 2 and 4, and
+       ``tb_short_streams`` checks NSYM 1 at each density.
    * - DR-10
      - high
      - The 4.5 cycles/RE target measured over a stream hides the head and tail
@@ -125,7 +126,9 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - medium
      - ``N0_FLOOR = 0`` with a zero covariance gives ``N0 = 0`` and no scale.
      - ``N0_FLOOR`` and ``COV_LOAD`` have hardware minimums above zero.
-     - ``tb_regs`` writes 0 to both and reads the minimums back.
+     - ``tb_regs`` writes 0 to both and reads the minimums back, and
+       ``tb_stress`` runs a zero covariance and a zero channel column in
+       exact, trellis and linear mode against the model.
    * - R2-1
      - high
      - Two-layer exact mode with a strong prior on the sliced layer: the slice
@@ -174,6 +177,10 @@ as "planned" does not exist yet, and its finding is open until it runs.
        wait 144 cycles per pair of groups.
      - The preparation of a half starts during the last symbol of its
        occupant, and ``vol_chbuf`` writes each entry after its last read.
-       This cuts the wait but does not remove it (``doc/known_issues.rst``).
-     - ``short_groups`` in ``tb_top_sim`` (``make test``): 16 jobs at 6.18
-       cycles/RE.
+       Ingest and the factor unit take the next group while the current one
+       streams, and the group record is read up to two groups ahead. This
+       removes the wait at one estimate per 2 and 4 subcarriers but not at
+       one per subcarrier (``doc/known_issues.rst``).
+     - ``tb_short_streams`` (``make test``): 16 jobs of NSC 48, 60 and 96
+       at NSYM 1 and densities 1, 2 and 4 against 4.00 cycles/RE between
+       the first and last job end, and ``short_groups`` in ``tb_top_sim``.

@@ -14,34 +14,19 @@ Features not built
 
    * - Feature
      - State
-   * - Trellis search
-     - ``vol_trellis`` holds the metric lanes only. A trellis-mode job is
-       accepted by the descriptor check but its detection is not built, and
-       its fixed-point rules (purge threshold, best-p selection and its
-       tie-break order, recovery) are not yet specified.
-   * - Linear mode
-     - Specified in fixed point (Linear mode in ``doc/architecture.rst``) but
-       not built. The linear estimate and its SINR are driven to zero by
-       ``vol_mf``, and the model returns no result for a linear job.
-   * - Noise whitening
-     - Specified in fixed point (Noise whitening in ``doc/architecture.rst``)
-       but not built. The whitening matrix is the identity, and the
-       off-diagonal covariance is ignored.
-   * - Purge threshold
-     - ``vol_mf`` drives the purge threshold ``T = D(sh_d)`` to zero. Its
-       fixed-point rule comes with the trellis search.
-   * - Layer pivots at three and four layers
-     - Specified and computed for ``NT <= 2`` only.
    * - Top-level testbench in Verilator
      - ``make test`` runs the top-level testbench in the simulator, in four
        states and from a random start state, and runs every unit testbench in
        Verilator too. The top-level run in Verilator is the separate target
-       ``make test-verilator-top``, because the C++ build of the whole design
-       takes about 20 minutes on eight cores.
+       ``make test-verilator-top``, because Verilator's own conversion of the
+       whole design takes more than ten minutes before the C++ build starts
+       (measured at 685 s for the 64-lane layout build on a loaded machine).
    * - Coverage, formal proofs, layout
-     - The ``coverage``, ``formal`` and ``pnr`` make targets do not exist yet,
-       so line and branch coverage, the proofs and the routed layout with its
-       equivalence check have not been run.
+     - The ``coverage`` and ``pnr`` make targets do not exist yet, so line and
+       branch coverage and the routed layout with its equivalence check have
+       not been run. ``make formal`` holds one proof (the bound of the Gram
+       sums in ``vol_gram_prep``, by k-induction). The proofs of ordering,
+       ownership and progress that the closure asks for are not written.
 
 Failing tests
 -------------
@@ -53,32 +38,23 @@ Failing tests
    * - Test
      - Reason
    * - ``chol_accuracy``
-     - About 10 of 3,200 factors of the ``tb_chol`` dump exceed the stated
-       bound on ``L^H L - P^T G P``. They belong to nearly collinear columns at
-       high SNR. The interpolated inverse square root has a relative error of
-       about 1e-4, which the Schur update turns into an absolute error of about
-       1e-4 of the largest Gram entry, so the complement of the second layer is
-       lost under it and floors at the loading. The reference model has the
-       same arithmetic, so the RTL matches it bit for bit. A Newton step after
-       the table would remove the error. The failure depends on the drawn
-       channels, and some seeds pass.
-   * - ``tb_outer_points``
-     - At two layers, 256-QAM, orthogonal columns and the SNR just below the
-       one where an MMSE bias would move outer points inward (per-layer
-       ``|h|^2/N0`` of 6.9), a few bits of noise-free outer points get an LLR
-       of 0 or +1 where the double-precision path gives about -3.5 (output
-       units at ``LLR_SCALE`` 15). The RTL and the model agree bit for bit, so
-       the fixed-point rules set the limit. The bits concerned are the least
-       reliable ones of the axis, and the error is about 0.25 in natural LLR
-       units. The test runs with seed 3, where it fails.
-   * - ``mutants``
-     - Mutant m23 (the negative saturation of a Gram entry returns -1 instead
-       of the least value) survives its test. The branch cannot be reached:
-       each of the eight products of two S11.7 parts is above -2^34, so the
-       rounded sum stays above -2^33. The equivalence tool proves mutants
-       partition by partition from free registers, where the sum is
-       unconstrained, so no proof has run, and the two waivers that the
-       mutant rules allow are taken by m10 and m19 (``dv/mutants/waivers.txt``).
+     - One of about 3,300 factors of the ``tb_chol`` dump exceeds the stated
+       bound on ``L^H L - P^T G P`` at seed 1 and one at seed 3, and none at
+       seed 2 (``make test``, ``chol_accuracy``). They belong to nearly
+       collinear columns at high SNR, where a layer's Schur complement is
+       smaller than the rounding of the factor entries. The 385-entry table
+       brought the relative error of the inverse square root from 8.6e-5 to
+       4.3e-5 and the failures from about ten per seed to at most one. The
+       reference model has the same arithmetic, so the RTL matches it bit for
+       bit.
+   * - ``tb_trellis_throughput``
+     - Use case 2 meets its target (13.0 cycles/RE against 16), but the slot
+       checks between the last LLR writes of a stream read 12.010 cycles/RE
+       for (4,4,4) at 4x4 16-QAM and 12.146 for ``U = P = 1`` at 4x4 64-QAM
+       and 256-QAM, against the slot of 12 (``make test``,
+       ``tb_trellis_throughput``). At ``NT`` of 3 and 4 the preparation takes
+       one estimate per 12 cycles, which equals the slot, so the group and
+       job switches of these streams are not hidden.
 
 Missed targets
 --------------
@@ -91,15 +67,30 @@ Missed targets
      - Best figure
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
-     - 186 cycles for 48 estimates plus about 77 cycles of latency, from a
-       run of the factor unit during design; ``make test`` does not print
-       this figure. The sequencer starts the preparation of a half during
-       the last symbol of its occupant, which hides most of it, but short
-       streams still wait: two-layer 256-QAM jobs of NSC 96 at NSYM 1 and
-       one estimate per subcarrier run at 6.01 cycles/RE (``make test``,
-       ``tb_throughput``), and jobs of NSC 60 at NSYM 1 at 6.18 cycles/RE
-       overall and 5.56 between the first and last job end (``make test``,
-       ``tb_top_sim``, short_groups), against 4 cycles/RE of detection.
+     - The Gram unit and the factor ring each take one estimate per 4 cycles
+       at ``NT <= 2``, so 48 estimates take 192 cycles without the latency.
+       The preparation of a group now overlaps the previous group and the
+       whitening runs one group ahead, so short streams of 48 and 96
+       subcarriers reach four cycles per RE, but a stream whose groups are
+       48 and 12 subcarriers has no margin for the group switches.
+   * - Two-layer 256-QAM short streams (NSYM 1) at 4.00 cycles/RE between the
+       first and last job end
+     - Between the first and last job end of 16 jobs at a fixed 100-cycle
+       latency (``make test``, ``tb_short_streams``, seed 1): at one estimate
+       per subcarrier 4.167 (NSC 48), 4.267 (NSC 60) and 4.167 (NSC 96)
+       cycles/RE; at one per 2 subcarriers 4.000 for all three; at one per 4
+       subcarriers 4.003 (NSC 48, 2,882 cycles against 2,880), 4.000 and
+       4.000. Streams of NSC 12 read 8.93 and have no target, because two
+       halves cannot hide their preparation. At one estimate per subcarrier
+       the preparation rate equals the detection rate, so every group switch
+       shows. A job's last LLR burst waits until its data is complete, so a
+       job end moves by up to about 15 cycles with the burst's length.
+   * - Linear mode at ``NT`` of 3 and 4 with one estimate per subcarrier and
+       one symbol
+     - About 11 cycles/RE (measured during design with a directed run, not
+       printed by ``make test``). Detection takes 4 cycles per RE, but the
+       preparation of 3 and 4 layers takes one estimate per 12 cycles, as the
+       specification sizes it, so such jobs wait for their factors.
 
 Weaknesses
 ----------
@@ -110,19 +101,47 @@ Weaknesses
 
    * - Case
      - Reason
-   * - Channel resolution at 256-QAM with a priori input
-     - On two-layer 256-QAM jobs with a priori input, about 2% of the LLRs
-       differ by more than 2 from the double-precision path of the model
-       (``test_model`` allows 4%). The S11.7 format of the scaled channel
-       causes it: three more fraction bits remove the difference in a trial
-       copy of the model.
+   * - Noise-free outer points below the DR-1 edge SNR
+     - ``tb_outer_points`` passes at seeds 1 to 3 with the S11.10 channel. A
+       model run over 600,000 two-layer 256-QAM REs at a per-layer
+       ``|h|^2/N0`` of 6.9 found 17 bits of noise-free outer points with the
+       wrong sign, because each depth rounds its quadratic term to 4
+       fraction bits (0.94 LLR units per step at ``m = 1`` and
+       ``LLR_SCALE`` 15) and the bias cost of level 13 rounds by a fixed
+       -0.27 step. Metrics in U16.6 (``MetricW`` 22, with the roundings of
+       the lanes, cost tables, thresholds and ``K_out`` moved by two bits)
+       removed them in a trial copy of the model. The change touches every
+       unit from ``vol_mf`` to ``vol_llr`` and is not made.
    * - Dynamic range of the noise floor
-     - The hardware minimum of ``N0_FLOOR`` (1024 squared LSBs) keeps the
-       scaled channel from saturating, but it caps the entry SNR at about
-       60 dB below a full-scale channel mantissa. Channel estimates that use
-       only a few bits of their mantissa lose SNR to the floor.
+     - The hardware minimum of ``N0_FLOOR`` (1024 squared LSBs) keeps ``e``
+       at 5 or above, where the largest scaled channel part is 724 (S11.10
+       holds 1024), the largest Gram entry 4.19e6 (S24.10 holds 8.4e6) and
+       the largest matched-filter part 5.9e6. A floor of 256 would need an
+       S12.10 channel and 36-bit Gram and matched-filter words. So channel
+       estimates that use only a few bits of their mantissa lose SNR to the
+       floor.
+   * - Whitening of covariances far from positive definite
+     - The off-diagonal entries of ``W`` saturate at S16.14 for some rank-one
+       covariances at the least ``COV_LOAD`` (809 of 4,000 model draws at
+       ``DELTA`` 16, 11 at 0x400). The pivots are floored and flagged as
+       specified, and the RTL matches the model, but such a group's LLRs are
+       not those of exact whitening.
+   * - Recovery counts of long jobs
+     - ``RECOVERIES`` of the status record is 16 bits and saturates. With
+       the purge on, every symbol above the threshold counts, so a long
+       256-QAM job at four layers can pass 65,535, and ``CNT_RECOVERIES``
+       then adds the saturated value.
+   * - Factor bound check of the model
+     - ``factor_bound`` (``make test``) measures the unit test's factor bound
+       on the model's own factors over the same channel classes. It fails
+       at seed 2 on one nearly collinear channel (6.1 times the bound) and
+       passes at seeds 1 and 3 (worst 0.73 of the bound).
    * - Timing margin
      - ``make synth`` meets 320 MHz by the synthesis tool's layout estimate
-       (104 ps to spare), but the slack with ideal clocks and unbuffered wide
-       nets is -372 ps. Only place and route can settle it, and ``make pnr``
-       does not exist yet.
+       (112 ps to spare), but with ideal clocks the per-bit minima of
+       ``vol_llr_out`` (``layer_min_q`` to ``bit_min_q``) miss by up to
+       350 ps. The path needs one more pipeline stage, which is not built.
+       ``vol_trellis`` synthesized alone misses by 181 ps on paths from its
+       ``sweep_lane_i`` inputs under the unit's 625 ps input delay, and meets
+       with 43 ps to spare when those inputs come from registers, as they do
+       in the full design. ``make pnr`` does not exist yet.
