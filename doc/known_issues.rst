@@ -55,6 +55,28 @@ Failing tests
        ``tb_trellis_throughput``). At ``NT`` of 3 and 4 the preparation takes
        one estimate per 12 cycles, which equals the slot, so the group and
        job switches of these streams are not hidden.
+   * - ``tb_short_streams``
+     - Fails its checks at one estimate per subcarrier and at NSC 48 with one
+       estimate per 4 subcarriers. The figures are under Missed targets.
+   * - ``factor_bound``
+     - Measures the unit test's factor bound on the model's own factors over
+       the same channel classes. It fails at seed 2 on one nearly collinear
+       channel (6.1 times the bound) and passes at seeds 1 and 3 (worst 0.73
+       of the bound), for the reason given under ``chol_accuracy``.
+   * - ``mutants``
+     - Three of the rows drawn over the new RTL survive their tests. m34
+       (``<`` to ``<=`` in the least-of-two function of ``vol_trellis_last``)
+       changes only which of two equal keys is returned, and m51 (``<`` to
+       ``<=`` in the item limit of the normalized covariance in
+       ``vol_ingest_whiten``) adds a write of a zero operand to an item that
+       does not exist. Both look equivalent by reading, and their equivalence
+       proofs had not finished when this list was written. m32 (``&&`` to
+       ``||`` in the buffer load of the trellis driver's stage B) reloads the
+       step buffers in idle cycles, which the next valid pass, always the
+       first of its step, overwrites. No test sees it, and no proof was
+       attempted. The two waivers that the rules allow are taken by m10 and
+       m19. m37 does not build and m11's line is gone, so both rows left the
+       table.
 
 Missed targets
 --------------
@@ -131,11 +153,6 @@ Weaknesses
        the purge on, every symbol above the threshold counts, so a long
        256-QAM job at four layers can pass 65,535, and ``CNT_RECOVERIES``
        then adds the saturated value.
-   * - Factor bound check of the model
-     - ``factor_bound`` (``make test``) measures the unit test's factor bound
-       on the model's own factors over the same channel classes. It fails
-       at seed 2 on one nearly collinear channel (6.1 times the bound) and
-       passes at seeds 1 and 3 (worst 0.73 of the bound).
    * - Timing margin
      - ``make synth`` meets 320 MHz by the synthesis tool's layout estimate
        (112 ps to spare), but with ideal clocks the per-bit minima of
