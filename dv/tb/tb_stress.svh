@@ -328,7 +328,9 @@
   endtask
 
   task automatic fault_reset(input int mode);
-    vol_tb_job job = mode_job(mode, 1, 48, 3);
+    // Take a job long enough that its reads still run while its first LLR bursts are open,
+    // because a burst is only issued once its data is complete
+    vol_tb_job job = mode_job(mode, 1, 96, 3);
     vol_tb_job next;
     logic [31:0] data;
     bit err;
