@@ -48,44 +48,6 @@ void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2]
   }
 }
 
-void vol_llr_minima(int mod, const int64_t min[2][VOL_MAX_LEVELS], int64_t kout, int apriori_en,
-                    const int8_t *la_layer, int clipped, int clip_shift, int erased, int8_t *out)
-{
-  int levels = vol_levels(mod);
-  int q = vol_bits(mod);
-  int n = q / 2;
-  int b;
-
-  for (b = 0; b < q; b++) {
-    int axis = b & 1;
-    int i = b / 2;
-    int64_t min1 = VOL_METRIC_MAX;
-    int64_t min0 = VOL_METRIC_MAX;
-    int64_t x;
-    int j;
-
-    for (j = 0; j < levels; j++) {
-      int bit = (vol_level_bits(mod, j) >> (n - 1 - i)) & 1;
-      if (bit) {
-        min1 = min[axis][j] < min1 ? min[axis][j] : min1;
-      } else {
-        min0 = min[axis][j] < min0 ? min[axis][j] : min0;
-      }
-    }
-    x = vol_rnd((min1 - min0) * kout, 18);
-    if (apriori_en && la_layer) {
-      x -= la_layer[b];
-    }
-    if (clipped) {
-      x = x < 0 ? -((-x) >> clip_shift) : x >> clip_shift;
-    }
-    if (erased) {
-      x = 0;
-    }
-    out[b] = (int8_t)(x > 127 ? 127 : (x < -127 ? -127 : x));
-  }
-}
-
 void vol_linear_re(int nt, int mod, const vol_factor_t *f, const vol_cplx_t b[VOL_MAX_LAYERS],
                    const vol_grp_const_t *gc, const vol_costs_t *costs, int apriori_en, const int8_t *la,
                    int clipped, int clip_shift, int8_t *out)

@@ -742,16 +742,51 @@ void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target
 
 /* LLR output */
 
-void vol_llr_layer(int mod, const int64_t metric[VOL_GRID], int64_t kout, int apriori_en, const int8_t *la_layer,
-                   int clipped, int clip_shift, int erased, int8_t *out)
+void vol_llr_minima(int mod, const int64_t min[2][VOL_MAX_LEVELS], int64_t kout, int apriori_en,
+                    const int8_t *la_layer, int clipped, int clip_shift, int erased, int8_t *out)
 {
   int levels = vol_levels(mod);
   int q = vol_bits(mod);
   int n = q / 2;
+  int b;
+
+  for (b = 0; b < q; b++) {
+    int axis = b & 1;
+    int i = b / 2;
+    int64_t min1 = VOL_METRIC_MAX;
+    int64_t min0 = VOL_METRIC_MAX;
+    int64_t x;
+    int j;
+
+    for (j = 0; j < levels; j++) {
+      int bit = (vol_level_bits(mod, j) >> (n - 1 - i)) & 1;
+      if (bit) {
+        min1 = min[axis][j] < min1 ? min[axis][j] : min1;
+      } else {
+        min0 = min[axis][j] < min0 ? min[axis][j] : min0;
+      }
+    }
+    x = vol_rnd((min1 - min0) * kout, 18);
+    if (apriori_en && la_layer) {
+      x -= la_layer[b];
+    }
+    if (clipped) {
+      x = x < 0 ? -((-x) >> clip_shift) : x >> clip_shift;
+    }
+    if (erased) {
+      x = 0;
+    }
+    out[b] = (int8_t)(x > 127 ? 127 : (x < -127 ? -127 : x));
+  }
+}
+
+void vol_llr_layer(int mod, const int64_t metric[VOL_GRID], int64_t kout, int apriori_en, const int8_t *la_layer,
+                   int clipped, int clip_shift, int erased, int8_t *out)
+{
+  int levels = vol_levels(mod);
   int64_t min_axis[2][VOL_MAX_LEVELS];
   int j_i;
   int j_q;
-  int b;
 
   /* Reduce to per-PAM minima */
   for (j_i = 0; j_i < VOL_MAX_LEVELS; j_i++) {
@@ -770,34 +805,8 @@ void vol_llr_layer(int mod, const int64_t metric[VOL_GRID], int64_t kout, int ap
     }
   }
 
-  for (b = 0; b < q; b++) {
-    int axis = b & 1;
-    int i = b / 2;
-    int64_t min1 = VOL_METRIC_MAX;
-    int64_t min0 = VOL_METRIC_MAX;
-    int64_t x;
-    int j;
-
-    for (j = 0; j < levels; j++) {
-      int bit = (vol_level_bits(mod, j) >> (n - 1 - i)) & 1;
-      if (bit) {
-        min1 = min_axis[axis][j] < min1 ? min_axis[axis][j] : min1;
-      } else {
-        min0 = min_axis[axis][j] < min0 ? min_axis[axis][j] : min0;
-      }
-    }
-    x = vol_rnd((min1 - min0) * kout, 18);
-    if (apriori_en && la_layer) {
-      x -= la_layer[b];
-    }
-    if (clipped) {
-      x = x < 0 ? -((-x) >> clip_shift) : x >> clip_shift;
-    }
-    if (erased) {
-      x = 0;
-    }
-    out[b] = (int8_t)(x > 127 ? 127 : (x < -127 ? -127 : x));
-  }
+  vol_llr_minima(mod, (const int64_t(*)[VOL_MAX_LEVELS])min_axis, kout, apriori_en, la_layer, clipped, clip_shift,
+                 erased, out);
 }
 
 void vol_llr_re(int nt, int mod, const int64_t metric[VOL_MAX_LAYERS][VOL_GRID], const vol_grp_const_t *gc,
