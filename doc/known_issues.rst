@@ -64,7 +64,14 @@ Failing tests
        channel (6.1 times the bound) and passes at seeds 1 and 3 (worst 0.73
        of the bound), for the reason given under ``chol_accuracy``.
    * - ``mutants``
-     - Three of the rows drawn over the new RTL survive their tests. m34
+     - Four mutants survive their tests. m04 (``<`` to ``<=`` in the
+       survivor count of ``vol_seq``) picks the least of two equal values
+       either way, and its equivalence was proved by eqy on an earlier
+       ``vol_seq``. The sequencer changed since, and the rerun of
+       ``make mutants-equivalence`` split it into 9,304 partitions and was
+       stopped after 1,030 had been proved and none had failed. m29 was
+       proved again on the current RTL. Three of the rows drawn over the new
+       RTL survive too. m34
        (``<`` to ``<=`` in the least-of-two function of ``vol_trellis_last``)
        changes only which of two equal keys is returned, and m51 (``<`` to
        ``<=`` in the item limit of the normalized covariance in
