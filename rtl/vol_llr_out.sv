@@ -35,7 +35,9 @@ module vol_llr_out
 );
 
   localparam int unsigned Rows = Cfg.lanes / MaxLevels;
-  localparam int unsigned Slots = LaneReInFlight + 4;
+  // Size the queue for every RE in the lanes and five in this unit. With one
+  // slot fewer the credit stalls the lanes on some trellis jobs.
+  localparam int unsigned Slots = LaneReInFlight + 5;
   localparam int unsigned SlotW = $clog2(Slots + 1);
   localparam int unsigned PtrW = $clog2(Slots);
   localparam int unsigned MinDiffW = MetricW + 1;
@@ -60,21 +62,63 @@ module vol_llr_out
 
   localparam level_tab_t LevelBits = level_bits_table();
 
+  // Levels with each bit value, [modulation][axis bit][bit value], unused levels left out
+  typedef logic [3:0][3:0][1:0][MaxLevels-1:0] level_set_t;
+
+  function automatic level_set_t level_set_table();
+    level_set_t tab;
+    tab = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      for (int level = 0; level < int'(levels_per_axis(vol_mod_e'(mod))); level++) begin
+        for (int m = 0; m < 4; m++) begin
+          tab[mod][m][LevelBits[mod][level][m]][level] = 1'b1;
+        end
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam level_set_t LevelSets = level_set_table();
+
   function automatic logic [MetricW-1:0] min2(logic [MetricW-1:0] a, logic [MetricW-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
-  // Reduce the first count values in pairs, four levels for sixteen values
-  function automatic logic [MetricW-1:0] min_tree(logic [MaxLevels-1:0][MetricW-1:0] values,
-                                                  int unsigned count);
-    logic [MaxLevels-1:0][MetricW-1:0] level;
-    level = values;
-    for (int unsigned span = 1; span < MaxLevels; span = span * 2) begin
-      for (int unsigned index = 0; index + span < count; index += 2 * span) begin
-        level[index] = min2(level[index], level[index+span]);
+  // Compare all six pairs at once and pick the earliest least value, which
+  // takes one comparator delay where a tree of min2 takes two
+  function automatic logic [MetricW-1:0] min4(logic [3:0][MetricW-1:0] values);
+    logic [3:0][3:0] below;  // [j][i], value j less than value i
+    logic [3:0] pick;
+    logic [MetricW-1:0] least;
+    below = '0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        below[j][i] = values[j] < values[i];
       end
     end
-    return level[0];
+    least = '0;
+    for (int i = 0; i < 4; i++) begin
+      pick[i] = 1'b1;
+      for (int j = 0; j < 4; j++) begin
+        if (j < i) begin
+          pick[i] &= below[i][j];
+        end else if (j > i) begin
+          pick[i] &= !below[j][i];
+        end
+      end
+      if (pick[i]) begin
+        least |= values[i];
+      end
+    end
+    return least;
+  endfunction
+
+  function automatic logic [MetricW-1:0] min16(logic [MaxLevels-1:0][MetricW-1:0] values);
+    logic [3:0][MetricW-1:0] quarters;
+    for (int quarter = 0; quarter < 4; quarter++) begin
+      quarters[quarter] = min4(values[4*quarter+:4]);
+    end
+    return min4(quarters);
   endfunction
 
   // Layer context that travels with the minima
@@ -189,14 +233,14 @@ module vol_llr_out
   always_ff @(posedge clk_i) begin
     logic [MaxLevels-1:0][MetricW-1:0] column;
     for (int unsigned row = 0; row < Rows; row++) begin
-      row_min_q[row] <= min_tree(final_metric_i[row*MaxLevels+:MaxLevels], MaxLevels);
+      row_min_q[row] <= min16(final_metric_i[row*MaxLevels+:MaxLevels]);
     end
     for (int unsigned col = 0; col < MaxLevels; col++) begin
-      column = '0;
+      column = {MaxLevels{MetricMax}};
       for (int unsigned row = 0; row < Rows; row++) begin
         column[row] = final_metric_i[row*MaxLevels+col];
       end
-      col_min_q[col] <= min_tree(column, Rows);
+      col_min_q[col] <= min16(column);
     end
     pass_last_q <= in_last;
     pass_index_q <= lin_valid_i ? '0 : final_pass_i.pass;
@@ -283,8 +327,9 @@ module vol_llr_out
   // Minima per bit value, difference, scaling and output format
   // ---------------------------------------------------------------------------
 
-  logic [3:0] bit_valid_q;
-  layer_t [3:0] bit_info_q;
+  logic [4:0] bit_valid_q;
+  layer_t [4:0] bit_info_q;
+  logic [1:0][3:0][1:0][3:0][MetricW-1:0] quarter_min_q;  // [axis][axis bit][bit value][quarter]
   logic [1:0][3:0][1:0][MetricW-1:0] bit_min_q;  // [axis][axis bit][bit value]
   logic signed [1:0][3:0][MinDiffW-1:0] delta_q;
   logic signed [1:0][3:0][1:0][PartW-1:0] part_q;  // [axis][axis bit][hi/lo]
@@ -294,35 +339,41 @@ module vol_llr_out
     if (!rst_ni) begin
       bit_valid_q <= '0;
     end else begin
-      bit_valid_q <= {bit_valid_q[2:0], layer_valid_q};
+      bit_valid_q <= {bit_valid_q[3:0], layer_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bit_info_q <= {bit_info_q[2:0], layer_q};
+    bit_info_q <= {bit_info_q[3:0], layer_q};
   end
 
   // Find the least metric with each bit value
+  // Reduce the masked levels over two cycles to leave timing margin behind the
+  // modulation decode.
   always_ff @(posedge clk_i) begin
-    int unsigned levels;
-    logic [MetricW-1:0] least_one;
-    logic [MetricW-1:0] least_zero;
-    levels = int'(levels_per_axis(layer_q.modulation));
+    logic [MaxLevels-1:0][MetricW-1:0] members;
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
-        least_one  = MetricMax;
-        least_zero = MetricMax;
-        for (int unsigned level = 0; level < MaxLevels; level++) begin
-          if (level < levels) begin
-            if (LevelBits[layer_q.modulation][level][m]) begin
-              least_one = min2(least_one, layer_min_q[axis][level]);
-            end else begin
-              least_zero = min2(least_zero, layer_min_q[axis][level]);
-            end
+        for (int unsigned value = 0; value < 2; value++) begin
+          for (int unsigned level = 0; level < MaxLevels; level++) begin
+            members[level] = LevelSets[layer_q.modulation][m][value][level] ?
+                layer_min_q[axis][level] : MetricMax;
+          end
+          for (int unsigned quarter = 0; quarter < 4; quarter++) begin
+            quarter_min_q[axis][m][value][quarter] <= min4(members[4*quarter+:4]);
           end
         end
-        bit_min_q[axis][m][1] <= least_one;
-        bit_min_q[axis][m][0] <= least_zero;
+      end
+    end
+  end
+
+  // Merge the quarters
+  always_ff @(posedge clk_i) begin
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        for (int unsigned value = 0; value < 2; value++) begin
+          bit_min_q[axis][m][value] <= min4(quarter_min_q[axis][m][value]);
+        end
       end
     end
   end
@@ -341,7 +392,7 @@ module vol_llr_out
   always_ff @(posedge clk_i) begin
     logic signed [MinDiffW-1:0] delta;
     logic signed [KoutW:0] gain;
-    gain = $signed({1'b0, bit_info_q[1].k_out});
+    gain = $signed({1'b0, bit_info_q[2].k_out});
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
         delta = delta_q[axis][m];
@@ -357,7 +408,7 @@ module vol_llr_out
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
         sum = (SumW'($signed(part_q[axis][m][1])) <<< DeltaLowW) + SumW'($signed(part_q[axis][m][0])
-            ) + SumW'(1 << 17) - (SumW'($signed(bit_info_q[2].la[2*m+axis])) <<< 18);
+            ) + SumW'(1 << 17) - (SumW'($signed(bit_info_q[3].la[2*m+axis])) <<< 18);
         value_q[axis][m] <= ValueW'(sum >>> 18);
       end
     end
@@ -373,12 +424,12 @@ module vol_llr_out
     for (int unsigned b = 0; b < MaxBits; b++) begin
       magnitude = '0;
       value = value_q[b%2][b/2];
-      if (bit_info_q[3].clip) begin
+      if (bit_info_q[4].clip) begin
         magnitude = value[ValueW-1] ? ValueW'(-value) : ValueW'(value);
-        magnitude = magnitude >> bit_info_q[3].clip_shift;
+        magnitude = magnitude >> bit_info_q[4].clip_shift;
         value = value[ValueW-1] ? -$signed(magnitude) : $signed(magnitude);
       end
-      if (bit_info_q[3].erase) begin
+      if (bit_info_q[4].erase) begin
         layer_bytes[b] = '0;
       end else if (value > $signed(ValueW'(127))) begin
         layer_bytes[b] = 8'sd127;
@@ -406,19 +457,19 @@ module vol_llr_out
 
   always_comb begin
     int unsigned q;
-    q = int'(bits_per_sym(bit_info_q[3].modulation));
+    q = int'(bits_per_sym(bit_info_q[4].modulation));
     asm_next = asm_q;
     for (int unsigned b = 0; b < MaxBits; b++) begin
       if (b < q) begin
-        asm_next[int'(bit_info_q[3].layer)*q+b] = layer_bytes[b];
+        asm_next[int'(bit_info_q[4].layer)*q+b] = layer_bytes[b];
       end
     end
   end
 
-  assign rec_push = bit_valid_q[3] && bit_info_q[3].re_last;
+  assign rec_push = bit_valid_q[4] && bit_info_q[4].re_last;
 
   always_ff @(posedge clk_i) begin
-    if (bit_valid_q[3]) begin
+    if (bit_valid_q[4]) begin
       asm_q <= rec_push ? '0 : asm_next;
     end
   end
@@ -426,21 +477,21 @@ module vol_llr_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       asm_done_q <= '0;
-    end else if (bit_valid_q[3]) begin
-      asm_done_q <= rec_push ? '0 : (asm_done_q | (MaxLayers'(1) << bit_info_q[3].layer));
+    end else if (bit_valid_q[4]) begin
+      asm_done_q <= rec_push ? '0 : (asm_done_q | (MaxLayers'(1) << bit_info_q[4].layer));
     end
   end
 
   // Byte count and offset of the RE in its first beat
   always_comb begin
     int unsigned count;
-    count = int'(bit_info_q[3].nt) * int'(bits_per_sym(bit_info_q[3].modulation));
+    count = int'(bit_info_q[4].nt) * int'(bits_per_sym(bit_info_q[4].modulation));
     rec_in = '0;
     rec_in.data = asm_next;
     rec_in.count = 6'(count);
-    rec_in.offset = 5'(int'(bit_info_q[3].re_idx[4:0]) * count);
-    rec_in.first_chunk = bit_info_q[3].first_chunk;
-    rec_in.last_chunk = bit_info_q[3].last_chunk;
+    rec_in.offset = 5'(int'(bit_info_q[4].re_idx[4:0]) * count);
+    rec_in.first_chunk = bit_info_q[4].first_chunk;
+    rec_in.last_chunk = bit_info_q[4].last_chunk;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,9 +521,9 @@ module vol_llr_out
   assign rec_pop = rec_valid_o && rec_ready_i;
 
   // Report the erased layers of each RE
-  assign erase_valid_o = rec_push && (bit_info_q[3].erase_count != '0);
-  assign erase_jseq_o = bit_info_q[3].jseq;
-  assign erase_count_o = bit_info_q[3].erase_count;
+  assign erase_valid_o = rec_push && (bit_info_q[4].erase_count != '0);
+  assign erase_jseq_o = bit_info_q[4].jseq;
+  assign erase_count_o = bit_info_q[4].erase_count;
 
 `ifndef SYNTHESIS
   // Lane grid in whole rows
@@ -510,13 +561,37 @@ module vol_llr_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(final_valid_i && lin_valid_i))
   else $error("vol_llr_out: final pass and linear layer in one cycle");
 
+  // The minima stages advance with the layer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) layer_valid_q |=> bit_valid_q[0])
+  else $error("vol_llr_out: layer lost before the quarter minima");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bit_valid_q[0] |=> bit_valid_q[1])
+  else $error("vol_llr_out: layer lost between the quarter and bit minima");
+
+  // The two values of every used axis bit together cover the used levels
+  logic [1:0][3:0][MetricW-1:0] least_either;
+  always_comb begin
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        least_either[axis][m] = min2(bit_min_q[axis][m][0], bit_min_q[axis][m][1]);
+      end
+    end
+  end
+  for (genvar axis = 0; axis < 2; axis++) begin : g_cover_axis
+    for (genvar m = 1; m < 4; m++) begin : g_cover_bit
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       bit_valid_q[1] && m <= int'(bit_info_q[1].modulation)
+                       |-> least_either[axis][m] == least_either[axis][0])
+      else $error("vol_llr_out: bit minima of axis %0d bit %0d miss a level", axis, m);
+    end
+  end
+
   // Exactly one set of bytes per layer, all layers before the RE leaves
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   bit_valid_q[3] |-> !asm_done_q[bit_info_q[3].layer])
+                   bit_valid_q[4] |-> !asm_done_q[bit_info_q[4].layer])
   else $error("vol_llr_out: layer delivered twice");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rec_push |-> (asm_done_q | (MaxLayers'(1) << bit_info_q[3].layer))
-                   == MaxLayers'((1 << bit_info_q[3].nt) - 1))
+                   rec_push |-> (asm_done_q | (MaxLayers'(1) << bit_info_q[4].layer))
+                   == MaxLayers'((1 << bit_info_q[4].nt) - 1))
   else $error("vol_llr_out: RE left with a layer missing");
 `endif
 
