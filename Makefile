@@ -107,11 +107,27 @@ mutants:
 	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run --units $(MUTANT_UNITS) \
 		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt
 
-# Proofs with the open formal tools, outside the per-landing checks
-formal:
-	@echo "formal: Gram sum bound of vol_gram_prep, k-induction"
-	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/gram_bound dv/formal/gram_bound.sby
+# Proofs with the open formal tools, outside the per-landing checks. A bounded
+# proof carries its depth in the name of its file, and make -j runs the proofs
+# side by side.
+FORMAL := $(BUILD)/formal
+FORMAL_PROOFS := gram_bound dma_fifo_order mf_fifo_order dma_rd_order seq_end_order chbuf_owner \
+	dma_wr_bmc14 llr_pack_bmc4
+FORMAL_WHAT_gram_bound := Gram sum bound of vol_gram_prep, unbounded (k-induction)
+FORMAL_WHAT_dma_fifo_order := order, loss and duplication in vol_dma_fifo at depth 4, unbounded (k-induction)
+FORMAL_WHAT_mf_fifo_order := order, loss and duplication in vol_mf_fifo at depth 4, unbounded (pdr)
+FORMAL_WHAT_dma_rd_order := read order, outstanding limit and arbitration of vol_dma_rd, unbounded (k-induction)
+FORMAL_WHAT_seq_end_order := in-order job end and status write order of vol_seq_end, unbounded (k-induction)
+FORMAL_WHAT_chbuf_owner := entry ownership of vol_chbuf with four estimates a group, unbounded (k-induction)
+FORMAL_WHAT_dma_wr_bmc14 := burst, beat and status write order of vol_dma_wr, bounded at depth 14
+FORMAL_WHAT_llr_pack_bmc4 := byte order of vol_llr_pack, bounded at depth 4
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	@mkdir -p $(FORMAL)
+	@echo "formal: $(FORMAL_WHAT_$*)"
+	sby -f -d $(FORMAL)/$* dv/formal/$*.sby
 
 mutants-equivalence:
 	@echo "mutants: equivalence of m29"

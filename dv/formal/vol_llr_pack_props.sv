@@ -1,0 +1,255 @@
+// LLR packer properties
+
+module vol_llr_pack_props
+  import vol_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rec_valid_i,
+    input logic rec_ready_o,
+    input logic [BeatBytes-1:0][7:0] rec_data,
+    input logic [5:0] rec_count,
+    input logic [4:0] rec_offset,
+    input logic rec_first,
+    input logic rec_last,
+    input logic beat_valid_o,
+    input logic beat_ready_i,
+    input logic [BeatBytes-1:0][7:0] beat_data,
+    input logic [StrbW-1:0] beat_strb,
+    input logic beat_last
+);
+
+  localparam int unsigned HeldW = $clog2(BeatBytes + 1);
+
+  logic take;
+  logic give;
+
+  assign take = rec_valid_i && rec_ready_o;
+  assign give = beat_valid_o && beat_ready_i;
+
+  // Find the strobed bytes of the output beat from its first and last strobe, which also
+  // keeps the solver away from counting ones
+  logic [4:0] give_low;
+  logic [4:0] give_high;
+  logic [HeldW-1:0] give_bytes;
+
+  always_comb begin
+    give_low  = '0;
+    give_high = '0;
+    for (int i = BeatBytes - 1; i >= 0; i--) begin
+      if (beat_strb[i]) begin
+        give_low = 5'(i);
+      end
+    end
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (beat_strb[i]) begin
+        give_high = 5'(i);
+      end
+    end
+    give_bytes = HeldW'(give_high) - HeldW'(give_low) + 1'b1;
+  end
+
+  // Number the bytes in and out, and keep the number that ends each chunk
+  logic [7:0] in_seq_q;
+  logic [7:0] out_seq_q;
+  logic [7:0][7:0] chunk_end_q;
+  logic [2:0] end_in_q;
+  logic [2:0] end_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_seq_q  <= '0;
+      out_seq_q <= '0;
+      end_in_q  <= '0;
+      end_out_q <= '0;
+    end else begin
+      if (take) begin
+        in_seq_q <= in_seq_q + 8'(rec_count);
+      end
+      if (give) begin
+        out_seq_q <= out_seq_q + 8'(give_bytes);
+      end
+      end_in_q  <= end_in_q + 3'(take && rec_last);
+      end_out_q <= end_out_q + 3'(give && beat_last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && rec_last) begin
+      chunk_end_q[end_in_q] <= in_seq_q + 8'(rec_count);
+    end
+  end
+
+  // Keep the bytes taken and not yet written. The proof marks one byte of the stream instead,
+  // because the packer never looks at the bytes.
+  logic [BeatBytes-1:0][7:0] expect_data;
+
+`ifdef VOL_FORMAL
+  logic [7:0] mark_q;
+
+  always_ff @(posedge clk_i) begin
+    mark_q <= mark_q;
+  end
+
+  always_comb begin
+    for (int i = 0; i < BeatBytes; i++) begin
+      expect_data[i] = 8'(out_seq_q + 8'(i) - 8'(give_low) == mark_q);
+    end
+  end
+`else
+  logic [7:0] ref_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q.delete();
+    end else begin
+      if (give) begin
+        for (int i = 0; i < 32'(give_bytes) && ref_q.size() != 0; i++) begin
+          void'(ref_q.pop_front());
+        end
+      end
+      if (take) begin
+        for (int i = 0; i < 32'(rec_count); i++) begin
+          ref_q.push_back(rec_data[i]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < BeatBytes; i++) begin
+      expect_data[i] = (i >= 32'(give_low) && i - 32'(give_low) < ref_q.size()) ?
+          ref_q[i-32'(give_low)] : 8'hxx;
+    end
+  end
+`endif
+
+  // Follow the chunk rules of the LLR output stage
+  logic chunk_open_q;
+  logic [4:0] cursor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_open_q <= 1'b0;
+      cursor_q <= '0;
+    end else if (take) begin
+      chunk_open_q <= !rec_last;
+      cursor_q <= (rec_first ? rec_offset : cursor_q) + 5'(rec_count);
+    end
+  end
+
+`ifdef VOL_FORMAL
+  logic init_q = 1'b1;
+  logic rec_wait_q;
+  logic [BeatBytes-1:0][7:0] data_hold_q;
+  logic [12:0] fields_hold_q;
+  logic marked;
+
+  always_comb begin
+    marked = 1'b1;
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (i < 32'(rec_count) && rec_data[i] != 8'(in_seq_q + 8'(i) == mark_q)) begin
+        marked = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+    rec_wait_q <= rst_ni && rec_valid_i && !rec_ready_o;
+    data_hold_q <= rec_data;
+    fields_hold_q <= {rec_count, rec_offset, rec_first, rec_last};
+  end
+
+  assume_start_in_reset :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
+  assume_record_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !rec_wait_q || (rec_valid_i && rec_data == data_hold_q &&
+                   {rec_count, rec_offset, rec_first, rec_last} == fields_hold_q));
+  assume_chunk_order :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !rec_valid_i || (rec_first == !chunk_open_q &&
+                   (rec_first || rec_offset == cursor_q) &&
+                   rec_count != '0 && 32'(rec_count) <= BeatBytes));
+  assume_marked_byte :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !rec_valid_i || marked);
+`endif
+
+  // Check that the bytes leave once and in order, and beats end with their chunk
+  logic [7:0] held;
+  logic beat_match;
+
+  assign held = in_seq_q - out_seq_q;
+
+  always_comb begin
+    beat_match = 8'(give_bytes) <= held;
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (beat_strb[i] && beat_data[i] != expect_data[i]) begin
+        beat_match = 1'b0;
+      end
+    end
+    if (end_in_q == end_out_q) begin
+      beat_match &= !beat_last;
+    end else begin
+      beat_match &= (8'(chunk_end_q[end_out_q] - out_seq_q) >= 8'(give_bytes)) &&
+          (beat_last == (8'(chunk_end_q[end_out_q] - out_seq_q) == 8'(give_bytes)));
+    end
+  end
+
+  assert_strobes_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !beat_valid_o || (beat_strb != '0 &&
+                   beat_strb == StrbW'(((StrbW + 1)'(1) << (32'(give_high) + 1)) -
+                   ((StrbW + 1)'(1) << give_low))))
+  else $error("vol_llr_pack_props: strobes not contiguous");
+
+  assert_bytes_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !give || beat_match)
+  else $error("vol_llr_pack_props: LLR byte lost, duplicated or out of order");
+
+  assert_held_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   held <= 8'(3 * BeatBytes) && 3'(end_in_q - end_out_q) <= 3'd3)
+  else $error("vol_llr_pack_props: packer holds too many bytes");
+
+  // See a chunk spill into a second beat
+  cover_spill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  take && rec_last && !rec_first && 32'(cursor_q) + 32'(rec_count) > BeatBytes);
+
+`ifndef VOL_FORMAL
+  // Report how often the checks fired
+  int unsigned beats_checked = 0;
+  int unsigned chunks_checked = 0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && give) begin
+      beats_checked <= beats_checked + 1;
+    end
+    if (rst_ni && give && beat_last) begin
+      chunks_checked <= chunks_checked + 1;
+    end
+  end
+
+  final $display("%m: %0d beats and %0d chunk ends checked", beats_checked, chunks_checked);
+`endif
+
+endmodule
+
+bind vol_llr_pack vol_llr_pack_props u_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rec_valid_i (rec_valid_i),
+    .rec_ready_o (rec_ready_o),
+    .rec_data    (rec_i.data),
+    .rec_count   (rec_i.count),
+    .rec_offset  (rec_i.offset),
+    .rec_first   (rec_i.first_chunk),
+    .rec_last    (rec_i.last_chunk),
+    .beat_valid_o(beat_valid_o),
+    .beat_ready_i(beat_ready_i),
+    .beat_data   (beat_o.data),
+    .beat_strb   (beat_o.strb),
+    .beat_last   (beat_o.last)
+);
