@@ -17,9 +17,12 @@ FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv)
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
-VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	--x-initial-edge \
+VERILATOR_TOP := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	-O2 -j $(JOBS) -CFLAGS -O1
+# The unit benches also treat the random start values as edges. The top-level
+# testbench does not, because a rising clock edge at time 0 would run the
+# design's assertions on random state before its reset falls.
+VERILATOR_SIM := $(VERILATOR_TOP) --x-initial-edge
 
 .PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top test-mutants

@@ -4,9 +4,11 @@ MODEL_BUILD := $(BUILD)/model
 comma := ,
 UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf \
 	tb_whiten
+TOP_VL_TESTS := outer_points malformed_timing trellis_jobs trellis_shapes trellis_invariant linear whiten stress faults
 UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_short_streams tb_outer_points tb_malformed_timing tb_trellis_jobs \
-	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults
+	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults \
+	tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%)
 ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status
@@ -74,7 +76,6 @@ test-units: $(foreach t,$(UNIT_BENCHES),t-$(t)-sim t-$(t)-verilator) t-chol-accu
 # Top-level testbench: the default tests in the simulator and from a random
 # start state, throughput and the single directed tests on their own
 TOP_F := dv/tb/tb.f
-TOP_VL := $(BUILD)/tb_top_vl
 
 t-tb_top-sim: $(LOGS)/expected.txt
 	$(call run_test,tb_top_sim,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED)))
@@ -82,64 +83,78 @@ t-tb_top-sim: $(LOGS)/expected.txt
 t-tb_top-random: $(LOGS)/expected.txt
 	$(call run_test,tb_top_random,$(call sim_run_random,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),vol_top,+seed=$(SEED)))
 
-t-tb_top-verilator: $(LOGS)/expected.txt
-	$(call run_test,tb_top_verilator,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(MODEL_BUILD)) lib \
-		&& $(VERILATOR_SIM) --timescale 1ns/1ps -f $(TOP_F) $(abspath $(MODEL_BUILD))/libvol_model.a -LDFLAGS -lm \
-		--top-module tb --Mdir $(TOP_VL) -o tb && $(TOP_VL)/tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2)
+# One directed top-level test in the simulator, with its own seed
+#   $(call top_test,NAME,SEED,PLUSARGS)
+define top_test
+t-$(subst _,-,$(1)): $$(LOGS)/expected.txt
+	$$(call run_test,$(1),$$(call sim_run,$$(TOP_F),dv/model/vol_model_all.c,tb,$(2),+seed=$(2) $(3)))
+endef
 
-t-tb-throughput: $(LOGS)/expected.txt
-	$(call run_test,tb_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=throughput))
+$(eval $(call top_test,tb_throughput,$$(SEED),+test=throughput))
+$(eval $(call top_test,tb_short_streams,$$(SEED),+test=short_streams))
+$(eval $(call top_test,tb_outer_points,3,+test=outer_points))
+$(eval $(call top_test,tb_malformed_timing,5,+test=malformed_timing))
 
-t-tb-short-streams: $(LOGS)/expected.txt
-	$(call run_test,tb_short_streams,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=short_streams))
+# Trellis search and whitening at the top level
+$(eval $(call top_test,tb_trellis_jobs,$$(SEED),+test=trellis$$(comma)trellis_exhaustive$$(comma)trellis_recovery))
+$(eval $(call top_test,tb_trellis_shapes,$$(SEED),+test=trellis_shapes))
+$(eval $(call top_test,tb_trellis_invariant,$$(SEED),+test=trellis_invariant))
+$(eval $(call top_test,tb_trellis_throughput,$$(SEED),+test=trellis_throughput))
+$(eval $(call top_test,tb_whiten,$$(SEED),+test=whiten))
 
-t-tb-outer-points: $(LOGS)/expected.txt
-	$(call run_test,tb_outer_points,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,3,+seed=3 +test=outer_points))
-
-t-tb-malformed-timing: $(LOGS)/expected.txt
-	$(call run_test,tb_malformed_timing,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,5,+seed=5 +test=malformed_timing))
+# Hostile input in every mode, and the job after each fault
+$(eval $(call top_test,tb_stress,$$(SEED),+test=stress))
+$(eval $(call top_test,tb_faults,$$(SEED),+test=faults))
 
 # Deliberate test bugs of dv/mutants/mutants.csv, each against its own test
 test-mutants: $(LOGS)/expected.txt
 	$(call run_test,mutants,$(PYTHON) scripts/mutants.py --build $(abspath $(BUILD))/mutants run \
 		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt)
 
-# Trellis and linear mode at the top level
-t-tb-trellis-jobs: $(LOGS)/expected.txt
-	$(call run_test,tb_trellis_jobs,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) \
-		+test=trellis$(comma)trellis_exhaustive$(comma)trellis_recovery))
-
-t-tb-trellis-shapes: $(LOGS)/expected.txt
-	$(call run_test,tb_trellis_shapes,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_shapes))
-
-t-tb-trellis-invariant: $(LOGS)/expected.txt
-	$(call run_test,tb_trellis_invariant,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_invariant))
-
-t-tb-trellis-throughput: $(LOGS)/expected.txt
-	$(call run_test,tb_trellis_throughput,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=trellis_throughput))
-
-t-tb-whiten: $(LOGS)/expected.txt
-	$(call run_test,tb_whiten,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=whiten))
-
-# Hostile input in every mode, and the job after each fault
-t-tb-stress: $(LOGS)/expected.txt
-	$(call run_test,tb_stress,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=stress))
-
-t-tb-faults: $(LOGS)/expected.txt
-	$(call run_test,tb_faults,$(call sim_run,$(TOP_F),dv/model/vol_model_all.c,tb,$(SEED),+seed=$(SEED) +test=faults))
-
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
+# Top-level testbench in Verilator at 64 lanes, from a random start state. Its
+# model library is built in a folder of its own, so that this build never
+# relinks the library that test-model is writing.
+TOP_VL := $(BUILD)/tb_top_vl
+TOP_VL_MODEL := $(BUILD)/tb_top_vl_model
+TOP_VL_RUN = $(TOP_VL)/tb +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1)
+
+t-tb_top-verilator-model:
+	@$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(TOP_VL_MODEL)) lib > /dev/null
+
+t-tb_top-verilator: $(LOGS)/expected.txt t-tb_top-verilator-model
+	$(call run_test,tb_top_verilator,$(VERILATOR_TOP) --timescale 1ns/1ps -f $(TOP_F) \
+		$(abspath $(TOP_VL_MODEL))/libvol_model.a -LDFLAGS -lm -GLayout=1 --top-module tb --Mdir $(TOP_VL) -o tb \
+		&& $(call TOP_VL_RUN,$(SEED)))
+
+# One directed top-level test in the Verilator build above
+#   $(call top_test_verilator,NAME,SEED,PLUSARGS)
+define top_test_verilator
+t-tb_top-verilator-$(subst _,-,$(1)): t-tb_top-verilator
+	$$(call run_test,tb_top_verilator_$(1),$$(call TOP_VL_RUN,$(2)) $(3))
+endef
+
+$(eval $(call top_test_verilator,outer_points,3,+test=outer_points))
+$(eval $(call top_test_verilator,malformed_timing,5,+test=malformed_timing))
+$(eval $(call top_test_verilator,trellis_jobs,$$(SEED),+test=trellis$$(comma)trellis_exhaustive$$(comma)trellis_recovery))
+$(eval $(call top_test_verilator,trellis_shapes,$$(SEED),+test=trellis_shapes))
+$(eval $(call top_test_verilator,trellis_invariant,$$(SEED),+test=trellis_invariant))
+$(eval $(call top_test_verilator,linear,$$(SEED),+test=linear))
+$(eval $(call top_test_verilator,whiten,$$(SEED),+test=whiten))
+$(eval $(call top_test_verilator,stress,$$(SEED),+test=stress))
+$(eval $(call top_test_verilator,faults,$$(SEED),+test=faults))
+
 test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-short-streams t-tb-outer-points t-tb-malformed-timing \
 	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \
-	t-tb-whiten t-tb-stress t-tb-faults
+	t-tb-whiten t-tb-stress t-tb-faults t-tb_top-verilator \
+	$(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
 
-# The top-level testbench in Verilator, outside make test because the C++
-# build of the whole design takes about 20 minutes on eight cores
+# The top-level testbench in Verilator alone
 test-verilator-top:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
-	@echo tb_top_verilator > $(LOGS)/expected.txt
-	@$(MAKE) --no-print-directory t-tb_top-verilator
+	@echo tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%) > $(LOGS)/expected.txt
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt

@@ -1,5 +1,9 @@
 // Volery-MIMO top-level testbench
 
+// Every task and function of tb is kept out of line in Verilator, because
+// inlining them all into the test sequence makes its build take hours. They
+// use module variables, which Verilator's IMPURE check refuses by default.
+// verilator lint_off IMPURE
 module tb
   import vol_pkg::*;
   import vol_tb_pkg::*;
@@ -8,8 +12,11 @@ module tb
 );
 
 
-  logic clk;
-  logic rst_n;
+  // Start the clock low and the reset high in their declarations, so that the
+  // reset falls at time 0 and no clock edge comes first, also in a simulator
+  // that gives every variable a random start value
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   vol_apb_req_t apb_req;
   vol_apb_rsp_t apb_rsp;
   vol_axi_req_t axi_req;
@@ -20,7 +27,6 @@ module tb
   // Clock, reset and design
   // ---------------------------------------------------------------------------
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Count cycles on the falling edge so that every rising-edge process sees one value
@@ -108,6 +114,7 @@ module tb
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit err,
                             input bit at_edge = 0);
+    /*verilator no_inline_task*/
     int waited = 0;
     if (!at_edge) @(negedge clk);
     apb_req.paddr = addr;
@@ -138,6 +145,7 @@ module tb
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF, input bit expect_err = 0);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     bit err;
     apb_access(1, addr, data, strb, unused, err);
@@ -149,6 +157,7 @@ module tb
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
                           input bit expect_err = 0);
+    /*verilator no_inline_task*/
     bit err;
     apb_access(0, addr, '0, '0, data, err);
     if (err !== expect_err) begin
@@ -157,6 +166,7 @@ module tb
   endtask
 
   task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value, input string name);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     apb_read(addr, data);
     check(group, data === value, $sformatf("%s (%h) reads %h, expected %h", name, addr, data, value
@@ -168,6 +178,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic clear_bookkeeping();
+    /*verilator no_inline_task*/
     regions.delete();
     write_count.delete();
     hung = 0;
@@ -185,6 +196,7 @@ module tb
 
   // Reset the design and the memory together, release on a falling edge
   task automatic reset_all(input int cycles_low = 4);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n   = 1'b0;
     apb_req = '0;
@@ -196,6 +208,7 @@ module tb
   endtask
 
   task automatic set_mem_random(input int ready_percent = 70, input int latency_max = 40);
+    /*verilator no_inline_task*/
     mem_cfg.fixed = 0;
     mem_cfg.ready_percent = ready_percent;
     mem_cfg.valid_percent = ready_percent;
@@ -207,6 +220,7 @@ module tb
   endtask
 
   task automatic set_mem_fixed(input int latency);
+    /*verilator no_inline_task*/
     mem_cfg.fixed = 1;
     mem_cfg.fixed_latency = latency;
     mem_cfg.write_extra_min = 0;
@@ -218,6 +232,7 @@ module tb
   task automatic set_globals(input int unsigned pivot_floor, input int unsigned n0_floor,
                              input int unsigned cov_load, input int unsigned clip_level,
                              input int unsigned clip_shift);
+    /*verilator no_inline_task*/
     glob_pivot_floor = pivot_floor & 'hFFFF;
     glob_n0_floor = n0_floor & 'hFF_FFFF;
     if (glob_n0_floor < N0FloorMin) glob_n0_floor = N0FloorMin;
@@ -233,6 +248,7 @@ module tb
   endtask
 
   task automatic start_block();
+    /*verilator no_inline_task*/
     apb_write(RegIrqEnable, 32'h1);
     apb_write(RegCtrl, 32'h1);
   endtask
@@ -243,6 +259,7 @@ module tb
 
   // Run the reference model on the job as software describes it
   task automatic model_job(vol_tb_job job);
+    /*verilator no_inline_task*/
     job.model_code = vol_model_job(
         job.tag,
         job.shape,
@@ -266,6 +283,7 @@ module tb
   endtask
 
   task automatic program_job(vol_tb_job job);
+    /*verilator no_inline_task*/
     apb_write(RegJobTag, job.tag);
     apb_write(RegJobShape, job.shape);
     apb_write(RegJobTrellis, job.trellis);
@@ -287,6 +305,7 @@ module tb
 
   // Register the job's write areas, run the model and push the job
   task automatic submit(vol_tb_job job, input bit expect_refused = 0);
+    /*verilator no_inline_task*/
     vol_tb_region_t area;
     job.exp_field = job.check_field();
     job.exp_code  = (job.exp_field != 0) ? 1 : 0;
@@ -328,6 +347,7 @@ module tb
 
   // Bound on the cycles of one job, from its shape
   function automatic longint unsigned job_bound(vol_tb_job job);
+    /*verilator no_inline_task*/
     int bound;
     if (job.exp_code == 1) return 2000;
     bound = 5000 + 16 * job.num_re() * job.nt + 600 * job.num_groups() * (job.nsym + 2);
@@ -339,6 +359,7 @@ module tb
 
   // Wait until every pending job has written its status record
   task automatic wait_jobs();
+    /*verilator no_inline_task*/
     int expected = 0;
     int unsigned last_events;
     longint unsigned last_change;
@@ -373,6 +394,7 @@ module tb
 
   // Compare LLR bytes with the model, report the first difference as a case
   function automatic void check_llrs(vol_tb_job job, bit allow_missing);
+    /*verilator no_inline_task*/
     int mismatches = 0;
     int missing = 0;
     int repeated = 0;
@@ -427,11 +449,13 @@ module tb
   endfunction
 
   function automatic int status_byte(vol_tb_job job, int offset);
+    /*verilator no_inline_task*/
     return int'(vol_mem_rd(job.status_addr + 64'(offset)));
   endfunction
 
   // Check the status record against the rules and, for clean jobs, against the model
   function automatic void check_status(vol_tb_job job, bit compare_model);
+    /*verilator no_inline_task*/
     int tag;
     int differ = 0;
     string first = "";
@@ -487,6 +511,7 @@ module tb
 
   // Check every ended job, its place in the order and its error-log entry
   task automatic check_pending(input bit check_log = 1);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     if (hung) begin
       pending.delete();
@@ -527,6 +552,7 @@ module tb
 
   task automatic expect_elog(input int tag, input int code, input int field,
                              input longint unsigned addr);
+    /*verilator no_inline_task*/
     logic [31:0] info;
     logic [31:0] addr_lo;
     logic [31:0] addr_hi;
@@ -549,6 +575,7 @@ module tb
 
   // Read and clear the interrupt causes, check that the expected ones are set
   task automatic expect_irq(input logic [3:0] causes);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     apb_read(RegIrqStatus, data);
     check(group, data[3:0] == causes, $sformatf("IRQ_STATUS %h, expected %h", data[3:0], causes));
@@ -560,6 +587,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_regs();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [11:0] shadow[17] = '{
         RegJobTag,
@@ -774,6 +802,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic run_batch(input int count, input int max_re);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       vol_tb_job job = gen.random_exact(max_re);
       gen.place(job);
@@ -786,6 +815,7 @@ module tb
   endtask
 
   task automatic test_exact_random(input int count);
+    /*verilator no_inline_task*/
     group = "tb_exact_random";
     $display("[%0d] random exact-mode jobs", cycle);
     set_mem_random(70, 40);
@@ -804,6 +834,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_stream(input int count);
+    /*verilator no_inline_task*/
     group = "tb_stream";
     $display("[%0d] back-to-back stream of %0d jobs, long memory latency", cycle, count);
     set_mem_random(80, 120);
@@ -822,6 +853,7 @@ module tb
 
   // Break one field of a good job so that the given check fails
   function automatic void break_field(vol_tb_job job, int field);
+    /*verilator no_inline_task*/
     case (field)
       1: job.shape = (job.shape & ~32'h7) | (gen.rng.chance(50) ? 0 : gen.rng.range(5, 7));
       2:
@@ -868,6 +900,7 @@ module tb
   endfunction
 
   task automatic test_malformed(input int rounds);
+    /*verilator no_inline_task*/
     group = "tb_malformed";
     $display("[%0d] malformed descriptors between good jobs", cycle);
     set_mem_random(70, 40);
@@ -902,6 +935,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_bus_error();
+    /*verilator no_inline_task*/
     group = "tb_bus_error";
     $display("[%0d] bus errors", cycle);
     set_mem_random(70, 30);
@@ -964,6 +998,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_reset();
+    /*verilator no_inline_task*/
     vol_tb_job job;
     logic [31:0] data;
     bit err;
@@ -1020,6 +1055,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_invariant();
+    /*verilator no_inline_task*/
     vol_tb_job jobs[$];
     longint unsigned hash[2];
     int unsigned events[2];
@@ -1068,6 +1104,7 @@ module tb
                             input int density, input bit apriori, input int nsc, input int nsym,
                             output longint unsigned total, output longint unsigned single,
                             output longint unsigned steady);
+    /*verilator no_inline_task*/
     longint unsigned start;
     int first_end;
     vol_tb_job jobs[$];
@@ -1098,6 +1135,7 @@ module tb
   endtask
 
   task automatic test_throughput();
+    /*verilator no_inline_task*/
     longint unsigned total;
     longint unsigned single;
     longint unsigned steady;
@@ -1138,6 +1176,7 @@ module tb
   endtask
 
   task automatic test_short_streams();
+    /*verilator no_inline_task*/
     longint unsigned total;
     longint unsigned single;
     longint unsigned steady;
@@ -1181,11 +1220,13 @@ module tb
 
   // Step past the next falling edge, after the cycle count has moved
   task automatic next_cycle();
+    /*verilator no_inline_task*/
     @(negedge clk);
     #1;
   endtask
 
   task automatic wait_cycle(input longint unsigned target);
+    /*verilator no_inline_task*/
     next_cycle();
     while (cycle < target) next_cycle();
   endtask
@@ -1193,6 +1234,7 @@ module tb
   // Run one APB access whose access phase falls in the given cycle
   task automatic apb_access_at(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                                input longint unsigned access_cycle, output logic [31:0] rdata);
+    /*verilator no_inline_task*/
     bit err;
     next_cycle();
     check(group, cycle + 1 <= access_cycle, $sformatf(
@@ -1202,6 +1244,7 @@ module tb
   endtask
 
   function automatic longint unsigned status_cycle_of(vol_tb_job job);
+    /*verilator no_inline_task*/
     foreach (status_done_addr[i]) begin
       if (status_done_addr[i] == job.status_addr) return status_done_cycle[i];
     end
@@ -1209,6 +1252,7 @@ module tb
   endfunction
 
   function automatic int region_index(longint unsigned lo);
+    /*verilator no_inline_task*/
     foreach (regions[i]) begin
       if (regions[i].lo == lo && !regions[i].status) return i;
     end
@@ -1220,6 +1264,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_malformed_timing();
+    /*verilator no_inline_task*/
     int fields[5] = '{3, 7, 12, 15, 16};
     logic [31:0] data;
     group = "tb_malformed_timing";
@@ -1244,7 +1289,7 @@ module tb
       for (int run = 0; run < 2; run++) begin
         longint unsigned push_cycle;
         $display("[%0d] field %0d, %s: tag %0d, %s, tag %0d", cycle, fields[round],
-                 run == 0 ? "good-good" : "good-malformed-good", first.tag,
+                 run == 0 ? string'("good-good") : string'("good-malformed-good"), first.tag,
                  run == 0 ? "no push" : $sformatf
                  ("malformed tag %h shape %h trellis %h size %h scale %h", bad.tag, bad.shape,
                   bad.trellis, bad.size, bad.scale), second.tag);
@@ -1292,6 +1337,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_bus_error_more();
+    /*verilator no_inline_task*/
     string places[3] = '{"channel read of the next job", "mid-burst sample read", "LLR write"};
     bit watching = 1;
     int unsigned lead_bytes = 0;
@@ -1443,6 +1489,7 @@ module tb
 
   // Compare LLR signs of the design and the model with the bits sent
   function automatic void check_sent_bits(vol_tb_job job);
+    /*verilator no_inline_task*/
     int wrong = 0;
     int model_wrong = 0;
     string first = "";
@@ -1480,6 +1527,7 @@ module tb
   endfunction
 
   task automatic test_outer_points();
+    /*verilator no_inline_task*/
     real rho_edge[4] = '{4.0, 1.4, 4.2, 9.8};
     group = "tb_outer_points";
     $display("[%0d] noise-free outer points, every modulation at one and two layers", cycle);
@@ -1533,6 +1581,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic model_float(vol_tb_job job);
+    /*verilator no_inline_task*/
     void'(vol_model_job_float(
         job.tag,
         job.shape,
@@ -1557,6 +1606,7 @@ module tb
   // Count LLRs whose sign differs from the double-precision path, where that one is clear
   function automatic void check_float_signs(vol_tb_job job, real limit, inout int compared,
                                             inout int differ, inout string first);
+    /*verilator no_inline_task*/
     for (int i = 0; i < job.llr_bytes(); i++) begin
       longint unsigned addr = job.llr_addr + longint'(i);
       real f = vol_expf_rd(addr);
@@ -1580,6 +1630,7 @@ module tb
   endfunction
 
   task automatic test_n0_sweep();
+    /*verilator no_inline_task*/
     localparam real SignLimit = 4.0;
     int compared = 0;
     int differ = 0;
@@ -1670,6 +1721,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_context_reuse();
+    /*verilator no_inline_task*/
     int unsigned scales[3] = '{'h80, 0, 'h20};
     string names[3] = '{"A", "B", "C"};
     group = "tb_context_reuse";
@@ -1704,6 +1756,7 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic test_short_groups();
+    /*verilator no_inline_task*/
     longint unsigned total;
     longint unsigned single;
     longint unsigned steady;
@@ -1728,11 +1781,13 @@ module tb
   // ---------------------------------------------------------------------------
 
   task automatic arm_status_error(vol_tb_job job, logic [1:0] resp);
+    /*verilator no_inline_task*/
     st_err = '{armed: 1, lo: job.status_addr, hi: job.status_addr + 32, resp: resp, default: 0};
     job.status_error = 1;
   endtask
 
   task automatic test_status_error();
+    /*verilator no_inline_task*/
     vol_tb_job jobs[5];
     group = "tb_status_error";
     $display("[%0d] failed status writes", cycle);
@@ -1812,6 +1867,7 @@ module tb
 
   // Reset, end the prefill jobs, clear the causes and push the last malformed job
   task automatic same_cycle_setup(input int prefill);
+    /*verilator no_inline_task*/
     reset_all();
     #1;
     same_base = cycle;
@@ -1826,6 +1882,7 @@ module tb
   // Read a register in the cycle at the given offset from the reference job end
   task automatic same_cycle_probe(input int prefill, input logic [11:0] addr, input int offset,
                                   output logic [31:0] data);
+    /*verilator no_inline_task*/
     same_cycle_setup(prefill);
     apb_access_at(0, addr, 0, same_base + same_end[prefill] + 64'(offset), data);
     repeat (100) @(negedge clk);
@@ -1834,6 +1891,7 @@ module tb
   // Find the last offset at which a read still returns the old value
   task automatic same_cycle_find(input int prefill, input logic [11:0] addr, input string name,
                                  output int found);
+    /*verilator no_inline_task*/
     logic [31:0] old_value;
     logic [31:0] data;
     int lo = -4;
@@ -1858,6 +1916,7 @@ module tb
   // Write a register in the cycle at the given offset from the reference job end
   task automatic same_cycle_write(input int prefill, input logic [11:0] addr,
                                   input logic [31:0] value, input int offset);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     same_cycle_setup(prefill);
     apb_access_at(1, addr, value, same_base + same_end[prefill] + 64'(offset), unused);
@@ -1865,6 +1924,7 @@ module tb
   endtask
 
   task automatic test_same_cycle();
+    /*verilator no_inline_task*/
     int at_count;
     int at_irq;
     int at_log;
@@ -1954,6 +2014,7 @@ module tb
   int job_count;
 
   function automatic bit selected(string name);
+    /*verilator no_inline_task*/
     string padded = {",", test_list, ","};
     string key = {",", name, ","};
     for (int i = 0; i + key.len() <= padded.len(); i++) begin

@@ -2,6 +2,7 @@
 
   // Linear job of the given layers and modulation with a random rest, NR at least NT
   function automatic vol_tb_job linear_job(int nt_value, int mod_value, int max_re);
+    /*verilator no_inline_task*/
     vol_tb_job job = new();
     int nsc_choices[6] = '{12, 24, 48, 60, 96, 108};
     int nr_value = gen.rng.range(nt_value < 2 ? 2 : nt_value, 4);
@@ -24,6 +25,7 @@
 
   // Every pair of NT and modulation first, then random pairs, two jobs to a batch
   task automatic test_linear_random(input int count);
+    /*verilator no_inline_task*/
     vol_tb_job batch[$];
     group = "tb_linear";
     $display("[%0d] %0d random linear-mode jobs", cycle, count);
@@ -58,6 +60,7 @@
   // ---------------------------------------------------------------------------
 
   task automatic test_linear_invariant();
+    /*verilator no_inline_task*/
     vol_tb_job jobs[$];
     longint unsigned hash[2];
     int unsigned events[2];
@@ -101,6 +104,7 @@
   endtask
 
   task automatic test_linear(input int count);
+    /*verilator no_inline_task*/
     test_linear_random(count < 16 ? 16 : count);
     if (!hung) test_linear_invariant();
   endtask

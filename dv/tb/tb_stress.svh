@@ -16,6 +16,7 @@
   // Good job of a mode with at least nt_low layers. Trellis shapes are drawn again until the slot
   // is at most 8, or 12 at four layers (the least that four layers allow), to keep jobs short.
   function automatic vol_tb_job mode_job(int mode, int nt_low, int nsc_value, int nsym_value);
+    /*verilator no_inline_task*/
     vol_tb_job job;
     int nt_value = gen.rng.range(nt_low, mode == 0 ? 2 : 4);
     int nr_value = gen.rng.range(nt_value < 2 ? 2 : nt_value, 4);
@@ -39,12 +40,14 @@
   endfunction
 
   function automatic bit hostile_columns(hostile_e kind);
+    /*verilator no_inline_task*/
     return kind inside {HostileZeroColumn, HostileDuplicateColumn, HostileWeakLayer,
                         HostileCombined};
   endfunction
 
   // Job of a mode with the layers and inputs that the case needs
   function automatic vol_tb_job hostile_job(int mode, hostile_e kind);
+    /*verilator no_inline_task*/
     int recovery_shapes[3][5] = '{'{4, 1, 4, 2, 24}, '{2, 2, 2, 1, 48}, '{3, 0, 1, 2, 48}};
     vol_tb_job job;
     if (kind == HostileRecovery) begin
@@ -62,6 +65,7 @@
 
   // Put full-scale components into some REs, every component of a few
   function automatic void full_scale_samples(vol_tb_job job, int percent);
+    /*verilator no_inline_task*/
     int values[4] = '{32767, -32767, -32768, 32767};
     for (int re = 0; re < job.num_re(); re++) begin
       bit every = gen.rng.chance(20);
@@ -77,6 +81,7 @@
 
   // Clear the covariance of every group record, leaving the exponents
   function automatic void zero_covariance(vol_tb_job job);
+    /*verilator no_inline_task*/
     for (int g = 0; g < job.num_groups(); g++) begin
       for (int b = 0; b < 32; b++) vol_mem_wr(job.grp_addr + 64'(g * 64 + b), 8'h00);
     end
@@ -84,6 +89,7 @@
 
   // Write a priori LLRs at full scale against every bit sent, -128 for half of the negative ones
   function automatic void saturate_priors(vol_tb_job job);
+    /*verilator no_inline_task*/
     for (int i = 0; i < job.num_re() * job.nt; i++) begin
       int label = job.tx_label[i];
       for (int b = 0; b < job.q; b++) begin
@@ -95,6 +101,7 @@
 
   // Fill the job with the hostile input of its case
   function automatic void hostile_fill(vol_tb_job job, hostile_e kind);
+    /*verilator no_inline_task*/
     gen.clear_settings();
     gen.keep_labels = 1;
     if (hostile_columns(kind)) begin
@@ -112,6 +119,7 @@
 
   // Check that the model saw the event that the case is meant to cause
   function automatic void check_hostile_effect(vol_tb_job job, hostile_e kind);
+    /*verilator no_inline_task*/
     int clips = model_status_word(job, 6);
     int clamps = model_status_word(job, 8);
     int floors = model_status_word(job, 10);
@@ -143,6 +151,7 @@
 
   // Compare the cumulative counters with the sums of the model's job records
   task automatic check_counters(vol_tb_job jobs[$]);
+    /*verilator no_inline_task*/
     string names[6] = '{"CLIPS", "CLAMPS", "FLOORS", "ERASURES", "RECOVERIES", "WHITEN"};
     logic [31:0] data;
     expect_reg(RegCntJobs, jobs.size(), "CNT_JOBS");
@@ -161,6 +170,7 @@
   // ---------------------------------------------------------------------------
 
   task automatic stress_mode(input int mode);
+    /*verilator no_inline_task*/
     int unsigned floors[3] = '{'h180, 'h180, 0};
     int unsigned clip_levels[3] = '{'h7FFF, 30000, 'h7FFF};
     int unsigned clip_shifts[3] = '{2, 1, 3};
@@ -182,7 +192,8 @@
 
     // Run clean input, then hostile input, on the same shapes and memory timing
     for (int run = 0; run < 2; run++) begin
-      $display("[%0d] %s mode, %s input", cycle, mode_names[mode], run == 0 ? "clean" : "hostile");
+      $display("[%0d] %s mode, %s input", cycle, mode_names[mode],
+               run == 0 ? string'("clean") : string'("hostile"));
       reset_all();
       set_globals(floors[mode], N0FloorReset, 'h400, clip_levels[mode], clip_shifts[mode]);
       start_block();
@@ -244,6 +255,7 @@
   endtask
 
   task automatic test_stress();
+    /*verilator no_inline_task*/
     $display("[%0d] hostile input in every mode", cycle);
     for (int mode = 0; mode < 3 && !hung; mode++) stress_mode(mode);
     gen.clear_settings();
@@ -254,6 +266,7 @@
   // ---------------------------------------------------------------------------
 
   task automatic fault_malformed(input int mode, input int field);
+    /*verilator no_inline_task*/
     vol_tb_job bad = mode_job(mode, 1, 24, 1);
     vol_tb_job next = mode_job(mode, 1, 24, 2);
     gen.place(bad);
@@ -271,6 +284,7 @@
   endtask
 
   task automatic fault_bus_error(input int mode, input bit on_write, input logic [1:0] resp);
+    /*verilator no_inline_task*/
     vol_tb_job failing = mode_job(mode, 1, 24, 4);
     vol_tb_job next = mode_job(mode, 1, 24, 2);
     string resp_name = resp == AxiRespDecerr ? "DECERR" : "SLVERR";
@@ -307,7 +321,8 @@
       failing.read_error = 1;
     end
     $display("[%0d] %s on %s of %s, then tag %0d", cycle, resp_name,
-             on_write ? "an LLR write" : "a sample read", failing.describe(), next.tag);
+             on_write ? string'("an LLR write") : string'("a sample read"), failing.describe(),
+             next.tag);
     submit(failing);
     submit(next);
     failing.exp_code = on_write ? 3 : 2;
@@ -328,6 +343,7 @@
   endtask
 
   task automatic fault_reset(input int mode);
+    /*verilator no_inline_task*/
     // Take a job long enough that its reads still run while its first LLR bursts are open,
     // because a burst is only issued once its data is complete
     vol_tb_job job = mode_job(mode, 1, 96, 3);
@@ -382,6 +398,7 @@
   endtask
 
   task automatic faults_mode(input int mode);
+    /*verilator no_inline_task*/
     int fields[3] = '{18, 5, 17};
     group = {"tb_faults_", mode_names[mode]};
     trellis_lanes();
@@ -407,5 +424,6 @@
   endtask
 
   task automatic test_faults();
+    /*verilator no_inline_task*/
     for (int mode = 0; mode < 3 && !hung; mode++) faults_mode(mode);
   endtask

@@ -2,17 +2,20 @@
 
   // Size the generator's shapes for the lanes of the build
   function automatic void trellis_lanes();
+    /*verilator no_inline_task*/
     gen.lanes = int'(Layout ? VolCfgLayout.lanes : VolCfgDefault.lanes);
   endfunction
 
   // Expected per-job counter of the model's status record
   function automatic int model_status_word(vol_tb_job job, int offset);
+    /*verilator no_inline_task*/
     return (vol_exp_rd(job.status_addr + 64'(offset)) & 'hFF) |
         ((vol_exp_rd(job.status_addr + 64'(offset + 1)) & 'hFF) << 8);
   endfunction
 
   // Sum the model's RECOVERIES of the jobs
   function automatic longint trellis_recoveries(vol_tb_job jobs[$]);
+    /*verilator no_inline_task*/
     longint total = 0;
     foreach (jobs[i]) begin
       if (jobs[i].exp_code == 0) total += model_status_word(jobs[i], 14);
@@ -22,6 +25,7 @@
 
   // Submit a batch, wait for it and check it, keeping the jobs for the counter check
   task automatic run_trellis_batch(vol_tb_job batch[$], ref vol_tb_job done[$]);
+    /*verilator no_inline_task*/
     foreach (batch[i]) begin
       gen.place(batch[i]);
       gen.fill(batch[i]);
@@ -34,6 +38,7 @@
   endtask
 
   task automatic check_recovery_counter(vol_tb_job jobs[$]);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     longint expected = trellis_recoveries(jobs);
     apb_read(RegCntRecoveries, data);
@@ -49,6 +54,7 @@
 
   // Reset, set random global registers and enable the block
   task automatic trellis_start();
+    /*verilator no_inline_task*/
     set_mem_random(70, 40);
     reset_all();
     if (gen.rng.chance(50)) begin
@@ -59,6 +65,7 @@
   endtask
 
   task automatic test_trellis_random(input int count);
+    /*verilator no_inline_task*/
     vol_tb_job done[$];
     vol_tb_job batch[$];
     group = "tb_trellis";
@@ -79,6 +86,7 @@
 
   // Every legal (U, P) of every modulation, in one-symbol jobs of 12 REs, 16 to a batch
   task automatic test_trellis_shapes();
+    /*verilator no_inline_task*/
     vol_tb_job done[$];
     vol_tb_job batch[$];
     group = "tb_trellis_shapes";
@@ -114,6 +122,7 @@
   // ---------------------------------------------------------------------------
 
   task automatic test_trellis_exhaustive();
+    /*verilator no_inline_task*/
     int shapes[11][4] = '{
         '{2, 0, 1, 4},
         '{2, 0, 2, 2},
@@ -158,6 +167,7 @@
 
   // Count LLR bytes at the clip limit, where a missing hypothesis would put them
   function automatic int clipped_llrs(vol_tb_job job, bit from_model);
+    /*verilator no_inline_task*/
     int count = 0;
     for (int i = 0; i < job.llr_bytes(); i++) begin
       longint unsigned addr = job.llr_addr + longint'(i);
@@ -168,6 +178,7 @@
   endfunction
 
   task automatic test_trellis_recovery();
+    /*verilator no_inline_task*/
     vol_tb_job jobs[$];
     int shapes[4][5] = '{'{4, 1, 4, 2, 24}, '{2, 2, 2, 1, 48}, '{3, 0, 1, 2, 48}, '{4, 3, 1, 1, 12}};
     group = "tb_trellis_recovery";
@@ -214,6 +225,7 @@
   // ---------------------------------------------------------------------------
 
   task automatic test_trellis_invariant();
+    /*verilator no_inline_task*/
     vol_tb_job jobs[$];
     longint unsigned hash[2];
     int unsigned events[2];
@@ -272,6 +284,7 @@
                                     input int u, input int p, input int nsc, input int nsym,
                                     output longint unsigned total, output longint unsigned steady,
                                     output int slot);
+    /*verilator no_inline_task*/
     longint unsigned start;
     int first_status;
     longint unsigned last_write[$];
@@ -306,6 +319,7 @@
   endtask
 
   task automatic test_trellis_throughput();
+    /*verilator no_inline_task*/
     longint unsigned total;
     longint unsigned steady;
     int slot;

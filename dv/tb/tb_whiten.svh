@@ -2,6 +2,7 @@
 
   // Job of the given mode with a random rest
   function automatic vol_tb_job whiten_job(int mode_value);
+    /*verilator no_inline_task*/
     if (mode_value == 1) begin
       trellis_lanes();
       return gen.random_trellis(6000);
@@ -11,6 +12,7 @@
   endfunction
 
   function automatic string cov_name(vol_tb_cov_e kind);
+    /*verilator no_inline_task*/
     case (kind)
       CovCorrelated: return "correlated";
       CovNearSingular: return "near-singular";
@@ -26,6 +28,7 @@
 
   // Every kind in every mode, two jobs to a batch, then the counters against the model
   task automatic test_whiten_run(input int count, input int unsigned cov_load);
+    /*verilator no_inline_task*/
     vol_tb_cov_e kinds[4] = '{CovCorrelated, CovNearSingular, CovIndefinite, CovZero};
     vol_tb_job done[$];
     vol_tb_job batch[$];
@@ -77,6 +80,7 @@
   endtask
 
   task automatic test_whiten(input int count);
+    /*verilator no_inline_task*/
     group = "tb_whiten";
     if (count < 24) count = 24;
 
