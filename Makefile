@@ -12,7 +12,7 @@ include tools/synth.mk
 RTL_F := rtl/vol.f
 LAYOUT_F := rtl/vol_layout.f
 RTL_SV := $(shell grep -h '^rtl/.*\.sv$$' $(RTL_F) $(LAYOUT_F))
-FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv)
+FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv dv/formal/*.sv)
 
 
 VERILATOR ?= verilator

@@ -116,10 +116,15 @@ module vol_llr_pack_props
     end
   end
 
+  // Read the queue through a function, because Verilator cannot index a queue
+  // inside always_comb
+  function automatic logic [7:0] queued_byte(int index);
+    return (index >= 0 && index < ref_q.size()) ? ref_q[index] : 8'hxx;
+  endfunction
+
   always_comb begin
     for (int i = 0; i < BeatBytes; i++) begin
-      expect_data[i] = (i >= 32'(give_low) && i - 32'(give_low) < ref_q.size()) ?
-          ref_q[i-32'(give_low)] : 8'hxx;
+      expect_data[i] = queued_byte(i - 32'(give_low));
     end
   end
 `endif

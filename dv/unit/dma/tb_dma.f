@@ -6,3 +6,6 @@ rtl/vol_dma_rd.sv
 rtl/vol_dma_wr.sv
 rtl/vol_dma.sv
 dv/unit/dma/tb_dma.sv
+dv/formal/vol_dma_fifo_props.sv
+dv/formal/vol_dma_rd_props.sv
+dv/formal/vol_dma_wr_props.sv
