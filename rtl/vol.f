@@ -18,6 +18,7 @@ rtl/vol_ingest_mul.sv
 rtl/vol_ingest_whiten.sv
 rtl/vol_ingest_apply.sv
 rtl/vol_ingest.sv
+rtl/vol_split_product.sv
 rtl/vol_gram_prep.sv
 rtl/vol_gram_mf.sv
 rtl/vol_gram.sv

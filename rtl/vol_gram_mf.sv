@@ -52,42 +52,6 @@ module vol_gram_mf
     return BW'(wide);
   endfunction
 
-  // Multiply y by the low and high parts of Hs
-  function automatic logic signed [PartLowW-1:0] low_product(logic [LowW-1:0] hs,
-                                                             logic [WhitenW-1:0] y);
-    return PartLowW'($signed({1'b0, hs}) * $signed(y));
-  endfunction
-
-  function automatic logic signed [PartHighW-1:0] high_product(logic [HighW-1:0] hs,
-                                                               logic [WhitenW-1:0] y);
-    return PartHighW'($signed(hs) * $signed(y));
-  endfunction
-
-  // Join the partial products of two terms, the second added or subtracted
-  function automatic logic signed [AntSumW-1:0] join_terms(
-      logic [PartHighW-1:0] high_first, logic [PartLowW-1:0] low_first,
-      logic [PartHighW-1:0] high_second, logic [PartLowW-1:0] low_second, logic subtract);
-    logic signed [AntSumW-1:0] high;
-    logic signed [AntSumW-1:0] low;
-    if (subtract) begin
-      high = AntSumW'($signed(high_first)) - AntSumW'($signed(high_second));
-      low  = AntSumW'($signed(low_first)) - AntSumW'($signed(low_second));
-    end else begin
-      high = AntSumW'($signed(high_first)) + AntSumW'($signed(high_second));
-      low  = AntSumW'($signed(low_first)) + AntSumW'($signed(low_second));
-    end
-    return (high <<< LowW) + low;
-  endfunction
-
-  // Add the antennas as two pairs
-  function automatic logic signed [SumW-1:0] add_antennas(logic [MaxAnt-1:0][AntSumW-1:0] value);
-    logic signed [SumW-1:0] first;
-    logic signed [SumW-1:0] second;
-    first  = SumW'($signed(value[0])) + SumW'($signed(value[1]));
-    second = SumW'($signed(value[2])) + SumW'($signed(value[3]));
-    return first + second;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // RE slots
   // ---------------------------------------------------------------------------
@@ -156,6 +120,10 @@ module vol_gram_mf
   logic signed [N0ExpW-1:0] mul_exp_q;
   logic signed [MaxAnt-1:0][3:0][PartLowW-1:0] mul_low_q;
   logic signed [MaxAnt-1:0][3:0][PartHighW-1:0] mul_high_q;
+  logic [MaxAnt-1:0][1:0][HsW-1:0] mul_hs;
+  logic [MaxAnt-1:0][1:0][WhitenW-1:0] mul_y;
+  logic signed [MaxAnt-1:0][3:0][PartLowW-1:0] mul_low;
+  logic signed [MaxAnt-1:0][3:0][PartHighW-1:0] mul_high;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,31 +133,23 @@ module vol_gram_mf
     end
   end
 
+  // Clear the Hs of antennas and layers outside the job
+  always_comb begin
+    for (int r = 0; r < MaxAnt; r++) begin
+      logic active;
+      active = (r < int'(cur.re.tok.job.nr)) && (int'(layer) < int'(cur.re.tok.job.nt));
+      mul_hs[r] = active ? cur.entry.hs[r][layer] : '0;
+      mul_y[r] = cur.re.y[r];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       mul_slot_q  <= cp_q;
       mul_layer_q <= layer;
       mul_exp_q   <= cur.gconst.n0_e;
-      for (int r = 0; r < MaxAnt; r++) begin
-        logic [HsW-1:0] hs_i;
-        logic [HsW-1:0] hs_q;
-        logic [WhitenW-1:0] y_i;
-        logic [WhitenW-1:0] y_q;
-        logic active;
-        active = (r < int'(cur.re.tok.job.nr)) && (int'(layer) < int'(cur.re.tok.job.nt));
-        hs_i = active ? cur.entry.hs[r][layer][0] : '0;
-        hs_q = active ? cur.entry.hs[r][layer][1] : '0;
-        y_i = cur.re.y[r][0];
-        y_q = cur.re.y[r][1];
-        mul_low_q[r][0]  <= low_product(hs_i[LowW-1:0], y_i);
-        mul_high_q[r][0] <= high_product(hs_i[HsW-1:LowW], y_i);
-        mul_low_q[r][1]  <= low_product(hs_q[LowW-1:0], y_q);
-        mul_high_q[r][1] <= high_product(hs_q[HsW-1:LowW], y_q);
-        mul_low_q[r][2]  <= low_product(hs_i[LowW-1:0], y_q);
-        mul_high_q[r][2] <= high_product(hs_i[HsW-1:LowW], y_q);
-        mul_low_q[r][3]  <= low_product(hs_q[LowW-1:0], y_i);
-        mul_high_q[r][3] <= high_product(hs_q[HsW-1:LowW], y_i);
-      end
+      mul_low_q   <= mul_low;
+      mul_high_q  <= mul_high;
     end
   end
 
@@ -200,6 +160,8 @@ module vol_gram_mf
   logic signed [N0ExpW-1:0] ant_exp_q;
   logic signed [MaxAnt-1:0][AntSumW-1:0] ant_re_q;
   logic signed [MaxAnt-1:0][AntSumW-1:0] ant_im_q;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] ant_re;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] ant_im;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,14 +176,8 @@ module vol_gram_mf
       ant_slot_q  <= mul_slot_q;
       ant_layer_q <= mul_layer_q;
       ant_exp_q   <= mul_exp_q;
-      for (int r = 0; r < MaxAnt; r++) begin
-        ant_re_q[r] <= join_terms(
-            mul_high_q[r][0], mul_low_q[r][0], mul_high_q[r][1], mul_low_q[r][1], 1'b0
-        );
-        ant_im_q[r] <= join_terms(
-            mul_high_q[r][2], mul_low_q[r][2], mul_high_q[r][3], mul_low_q[r][3], 1'b1
-        );
-      end
+      ant_re_q    <= ant_re;
+      ant_im_q    <= ant_im;
     end
   end
 
@@ -232,6 +188,29 @@ module vol_gram_mf
   logic signed [N0ExpW-1:0] sum_exp_q;
   logic signed [SumW-1:0] sum_re_q;
   logic signed [SumW-1:0] sum_im_q;
+  logic signed [SumW-1:0] sum_re;
+  logic signed [SumW-1:0] sum_im;
+
+  // Form the products, the antenna terms and their sum for the three stages
+  vol_split_product #(
+      .WholeW   (WhitenW),
+      .SplitW   (HsW),
+      .LowW     (LowW),
+      .ConjSplit(1'b1)
+  ) u_product (
+      .whole_i  (mul_y),
+      .split_i  (mul_hs),
+      .low_o    (mul_low),
+      .high_o   (mul_high),
+      .low_i    (mul_low_q),
+      .high_i   (mul_high_q),
+      .term_re_o(ant_re),
+      .term_im_o(ant_im),
+      .term_re_i(ant_re_q),
+      .term_im_i(ant_im_q),
+      .sum_re_o (sum_re),
+      .sum_im_o (sum_im)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,8 +225,8 @@ module vol_gram_mf
       sum_slot_q <= ant_slot_q;
       sum_layer_q <= ant_layer_q;
       sum_exp_q <= ant_exp_q;
-      sum_re_q <= add_antennas(ant_re_q);
-      sum_im_q <= add_antennas(ant_im_q);
+      sum_re_q <= sum_re;
+      sum_im_q <= sum_im;
     end
   end
 

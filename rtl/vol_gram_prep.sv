@@ -46,11 +46,12 @@ module vol_gram_prep
   localparam int unsigned OutPtrW = $clog2(OutDepth);
   localparam int unsigned SlotShort = 4;
   localparam int unsigned SlotLong = 12;
-  localparam int unsigned NumPairs = 10;
+  localparam int unsigned PairSlots = 2 ** PairIdxW;
 
   // Pair order keeps the later column non-decreasing, so a pair only needs
-  // columns that are already scaled
-  localparam logic [1:0] PairK[NumPairs] = '{
+  // columns that are already scaled. The zeros after the last pair fill the
+  // range of the pair index, which passes the last pair when a sequence ends.
+  localparam logic [1:0] PairK[PairSlots] = '{
       2'd0,
       2'd0,
       2'd1,
@@ -60,9 +61,15 @@ module vol_gram_prep
       2'd0,
       2'd1,
       2'd2,
-      2'd3
+      2'd3,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd0
   };
-  localparam logic [1:0] PairL[NumPairs] = '{
+  localparam logic [1:0] PairL[PairSlots] = '{
       2'd0,
       2'd1,
       2'd1,
@@ -72,9 +79,15 @@ module vol_gram_prep
       2'd3,
       2'd3,
       2'd3,
-      2'd3
+      2'd3,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd0
   };
-  localparam logic [2:0] PairOff[NumPairs] = '{
+  localparam logic [2:0] PairOff[PairSlots] = '{
       3'd0,
       3'd0,
       3'd0,
@@ -84,6 +97,12 @@ module vol_gram_prep
       3'd2,
       3'd4,
       3'd5,
+      3'd0,
+      3'd0,
+      3'd0,
+      3'd0,
+      3'd0,
+      3'd0,
       3'd0
   };
 
@@ -125,43 +144,6 @@ module vol_gram_prep
       return {1'b1, {(GW - 1) {1'b0}}};
     end
     return GW'(rounded);
-  endfunction
-
-  // Multiply by the low and high parts of the second operand
-  function automatic logic signed [PartLowW-1:0] low_product(logic [HsW-1:0] left,
-                                                             logic [LowW-1:0] right);
-    return PartLowW'($signed(left) * $signed({1'b0, right}));
-  endfunction
-
-  function automatic logic signed [PartHighW-1:0] high_product(logic [HsW-1:0] left,
-                                                               logic [HighW-1:0] right);
-    return PartHighW'($signed(left) * $signed(right));
-  endfunction
-
-  // Join the partial products of two terms, the second added or subtracted
-  function automatic logic signed [AntSumW-1:0] join_terms(
-      logic [PartHighW-1:0] high_first, logic [PartLowW-1:0] low_first,
-      logic [PartHighW-1:0] high_second, logic [PartLowW-1:0] low_second, logic subtract);
-    logic signed [AntSumW-1:0] high;
-    logic signed [AntSumW-1:0] low;
-    if (subtract) begin
-      high = AntSumW'($signed(high_first)) - AntSumW'($signed(high_second));
-      low  = AntSumW'($signed(low_first)) - AntSumW'($signed(low_second));
-    end else begin
-      high = AntSumW'($signed(high_first)) + AntSumW'($signed(high_second));
-      low  = AntSumW'($signed(low_first)) + AntSumW'($signed(low_second));
-    end
-    return (high <<< LowW) + low;
-  endfunction
-
-  // Add the antennas as two pairs
-  function automatic logic signed [PairSumW-1:0] add_antennas(
-      logic [MaxAnt-1:0][AntSumW-1:0] value);
-    logic signed [PairSumW-1:0] first;
-    logic signed [PairSumW-1:0] second;
-    first  = PairSumW'($signed(value[0])) + PairSumW'($signed(value[1]));
-    second = PairSumW'($signed(value[2])) + PairSumW'($signed(value[3]));
-    return first + second;
   endfunction
 
   // Widen nt through an unsigned variable. Verilator -O2 inlines int'(nt) * (int'(nt) + 1)
@@ -452,6 +434,8 @@ module vol_gram_prep
   pair_meta_t opb_meta_q;
   logic signed [MaxAnt-1:0][3:0][PartLowW-1:0] opb_low_q;
   logic signed [MaxAnt-1:0][3:0][PartHighW-1:0] opb_high_q;
+  logic signed [MaxAnt-1:0][3:0][PartLowW-1:0] opb_low;
+  logic signed [MaxAnt-1:0][3:0][PartHighW-1:0] opb_high;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,16 +448,8 @@ module vol_gram_prep
   always_ff @(posedge clk_i) begin
     if (opa_valid_q) begin
       opb_meta_q <= opa_meta_q;
-      for (int r = 0; r < MaxAnt; r++) begin
-        opb_low_q[r][0]  <= low_product(opa_a_q[r][0], opa_b_q[r][0][LowW-1:0]);
-        opb_high_q[r][0] <= high_product(opa_a_q[r][0], opa_b_q[r][0][HsW-1:LowW]);
-        opb_low_q[r][1]  <= low_product(opa_a_q[r][1], opa_b_q[r][1][LowW-1:0]);
-        opb_high_q[r][1] <= high_product(opa_a_q[r][1], opa_b_q[r][1][HsW-1:LowW]);
-        opb_low_q[r][2]  <= low_product(opa_a_q[r][0], opa_b_q[r][1][LowW-1:0]);
-        opb_high_q[r][2] <= high_product(opa_a_q[r][0], opa_b_q[r][1][HsW-1:LowW]);
-        opb_low_q[r][3]  <= low_product(opa_a_q[r][1], opa_b_q[r][0][LowW-1:0]);
-        opb_high_q[r][3] <= high_product(opa_a_q[r][1], opa_b_q[r][0][HsW-1:LowW]);
-      end
+      opb_low_q  <= opb_low;
+      opb_high_q <= opb_high;
     end
   end
 
@@ -482,6 +458,8 @@ module vol_gram_prep
   pair_meta_t opc_meta_q;
   logic signed [MaxAnt-1:0][AntSumW-1:0] opc_re_q;
   logic signed [MaxAnt-1:0][AntSumW-1:0] opc_im_q;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] opc_re;
+  logic signed [MaxAnt-1:0][AntSumW-1:0] opc_im;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,14 +472,8 @@ module vol_gram_prep
   always_ff @(posedge clk_i) begin
     if (opb_valid_q) begin
       opc_meta_q <= opb_meta_q;
-      for (int r = 0; r < MaxAnt; r++) begin
-        opc_re_q[r] <= join_terms(
-            opb_high_q[r][0], opb_low_q[r][0], opb_high_q[r][1], opb_low_q[r][1], 1'b0
-        );
-        opc_im_q[r] <= join_terms(
-            opb_high_q[r][2], opb_low_q[r][2], opb_high_q[r][3], opb_low_q[r][3], 1'b1
-        );
-      end
+      opc_re_q   <= opc_re;
+      opc_im_q   <= opc_im;
     end
   end
 
@@ -510,6 +482,29 @@ module vol_gram_prep
   pair_meta_t opd_meta_q;
   logic signed [PairSumW-1:0] opd_re_q;
   logic signed [PairSumW-1:0] opd_im_q;
+  logic signed [PairSumW-1:0] opd_re;
+  logic signed [PairSumW-1:0] opd_im;
+
+  // Form the products, the antenna terms and their sum for stages B to D
+  vol_split_product #(
+      .WholeW   (HsW),
+      .SplitW   (HsW),
+      .LowW     (LowW),
+      .ConjSplit(1'b0)
+  ) u_product (
+      .whole_i  (opa_a_q),
+      .split_i  (opa_b_q),
+      .low_o    (opb_low),
+      .high_o   (opb_high),
+      .low_i    (opb_low_q),
+      .high_i   (opb_high_q),
+      .term_re_o(opc_re),
+      .term_im_o(opc_im),
+      .term_re_i(opc_re_q),
+      .term_im_i(opc_im_q),
+      .sum_re_o (opd_re),
+      .sum_im_o (opd_im)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -522,8 +517,8 @@ module vol_gram_prep
   always_ff @(posedge clk_i) begin
     if (opc_valid_q) begin
       opd_meta_q <= opc_meta_q;
-      opd_re_q   <= add_antennas(opc_re_q);
-      opd_im_q   <= add_antennas(opc_im_q);
+      opd_re_q   <= opd_re;
+      opd_im_q   <= opd_im;
     end
   end
 

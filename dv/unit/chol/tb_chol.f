@@ -2,6 +2,7 @@
 rtl/vol_pkg.sv
 rtl/vol_ram_sp.sv
 rtl/vol_isq.sv
+rtl/vol_split_product.sv
 rtl/vol_gram_prep.sv
 rtl/vol_gram_mf.sv
 rtl/vol_gram.sv
