@@ -149,6 +149,30 @@ module vol_trellis_last
     return (second < first) ? second : first;
   endfunction
 
+  typedef struct packed {
+    key_list_t key;
+    logic [Lanes-1:0] above;
+  } fold_t;
+
+  // Fold two levels from the first width lanes into the first quarter
+  function automatic fold_t fold_two(key_list_t key, logic [Lanes-1:0] above, int unsigned width);
+    fold_t fold;
+    int unsigned half;
+    fold.key = key;
+    fold.above = above;
+    half = width;
+    for (int level = 0; level < 2; level++) begin
+      half = half / 2;
+      for (int lane = 0; lane < Lanes / 2; lane++) begin
+        if (lane < half) begin
+          fold.key[lane]   = least(fold.key[lane], fold.key[lane+half]);
+          fold.above[lane] = fold.above[lane] && fold.above[lane+half];
+        end
+      end
+    end
+    return fold;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Step header and lane keys
   // ---------------------------------------------------------------------------
@@ -205,61 +229,18 @@ module vol_trellis_last
   // Fold the slots of a pass, two levels per stage
   // ---------------------------------------------------------------------------
 
-  key_list_t main_key1;
-  key_list_t qpsk_key1;
-  key_list_t fold1_key;
-  logic [Lanes-1:0] main_above1;
-  logic [Lanes-1:0] qpsk_above1;
-  logic [Lanes-1:0] fold1_above;
+  fold_t main_fold1;
+  fold_t qpsk_fold1;
+  fold_t fold1;
 
   // Fold the main chain from every lane and the QPSK chain from the first 64
-  always_comb begin
-    key_list_t key;
-    logic [Lanes-1:0] above;
-    int unsigned width;
-
-    key   = in_key;
-    above = in_above;
-    width = Lanes;
-    for (int level = 0; level < 2; level++) begin
-      width = width / 2;
-      for (int lane = 0; lane < Lanes / 2; lane++) begin
-        if (lane < width) begin
-          key[lane]   = least(key[lane], key[lane+width]);
-          above[lane] = above[lane] && above[lane+width];
-        end
-      end
-    end
-    main_key1 = key;
-    main_above1 = above;
-
-    key = in_key;
-    above = in_above;
-    width = 64;
-    for (int level = 0; level < 2; level++) begin
-      width = width / 2;
-      for (int lane = 0; lane < 32; lane++) begin
-        if (lane < width) begin
-          key[lane]   = least(key[lane], key[lane+width]);
-          above[lane] = above[lane] && above[lane+width];
-        end
-      end
-    end
-    qpsk_key1   = key;
-    qpsk_above1 = above;
-  end
+  assign main_fold1 = fold_two(in_key, in_above, Lanes);
+  assign qpsk_fold1 = fold_two(in_key, in_above, 64);
 
   always_comb begin
-    fold1_key   = in_key;
-    fold1_above = in_above;
+    fold1 = '{key: in_key, above: in_above};
     if (FoldDepth[in_head_i.modulation] != 0) begin
-      if (QpskChain && in_head_i.modulation == ModQpsk) begin
-        fold1_key   = qpsk_key1;
-        fold1_above = qpsk_above1;
-      end else begin
-        fold1_key   = main_key1;
-        fold1_above = main_above1;
-      end
+      fold1 = (QpskChain && in_head_i.modulation == ModQpsk) ? qpsk_fold1 : main_fold1;
     end
   end
 
@@ -283,65 +264,22 @@ module vol_trellis_last
       stage1_step_q <= in_step;
       stage1_segment_sel_q <= in_segment_sel;
       stage1_meta_q <= in_meta_step;
-      stage1_key_q <= fold1_key;
-      stage1_above_q <= fold1_above;
+      stage1_key_q <= fold1.key;
+      stage1_above_q <= fold1.above;
     end
   end
 
-  key_list_t main_key2;
-  key_list_t qpsk_key2;
-  key_list_t fold2_key;
-  logic [Lanes-1:0] main_above2;
-  logic [Lanes-1:0] qpsk_above2;
-  logic [Lanes-1:0] fold2_above;
+  fold_t main_fold2;
+  fold_t qpsk_fold2;
+  fold_t fold2;
+
+  assign main_fold2 = fold_two(stage1_key_q, stage1_above_q, MainLen1);
+  assign qpsk_fold2 = fold_two(stage1_key_q, stage1_above_q, QpskLen1);
 
   always_comb begin
-    key_list_t key;
-    logic [Lanes-1:0] above;
-    int unsigned width;
-
-    key   = stage1_key_q;
-    above = stage1_above_q;
-    width = MainLen1;
-    for (int level = 0; level < 2; level++) begin
-      width = width / 2;
-      for (int lane = 0; lane < MainLen1 / 2; lane++) begin
-        if (lane < width) begin
-          key[lane]   = least(key[lane], key[lane+width]);
-          above[lane] = above[lane] && above[lane+width];
-        end
-      end
-    end
-    main_key2 = key;
-    main_above2 = above;
-
-    key = stage1_key_q;
-    above = stage1_above_q;
-    width = QpskLen1;
-    for (int level = 0; level < 2; level++) begin
-      width = width / 2;
-      for (int lane = 0; lane < QpskLen1 / 2; lane++) begin
-        if (lane < width) begin
-          key[lane]   = least(key[lane], key[lane+width]);
-          above[lane] = above[lane] && above[lane+width];
-        end
-      end
-    end
-    qpsk_key2   = key;
-    qpsk_above2 = above;
-  end
-
-  always_comb begin
-    fold2_key   = stage1_key_q;
-    fold2_above = stage1_above_q;
+    fold2 = '{key: stage1_key_q, above: stage1_above_q};
     if ((stage1_step_q.mod_sel & DeepFolds) != '0) begin
-      if (QpskChain && stage1_step_q.mod_sel[ModQpsk]) begin
-        fold2_key   = qpsk_key2;
-        fold2_above = qpsk_above2;
-      end else begin
-        fold2_key   = main_key2;
-        fold2_above = main_above2;
-      end
+      fold2 = (QpskChain && stage1_step_q.mod_sel[ModQpsk]) ? qpsk_fold2 : main_fold2;
     end
   end
 
@@ -361,7 +299,7 @@ module vol_trellis_last
       grid_write_next[grid] = 1'b0;
       for (int mod = 0; mod < Mods; mod++) begin
         if (GridMap[grid].used[mod] && stage1_step_q.mod_sel[mod]) begin
-          grid_above_next[grid] = fold2_above[GridMap[grid].lane[mod]];
+          grid_above_next[grid] = fold2.above[GridMap[grid].lane[mod]];
           grid_write_next[grid] = stage1_segment_sel_q[GridMap[grid].segment[mod]];
         end
       end
@@ -380,7 +318,7 @@ module vol_trellis_last
     if (stage1_valid_q) begin
       stage2_step_q <= stage1_step_q;
       stage2_meta_q <= stage1_meta_q;
-      stage2_key_q <= fold2_key;
+      stage2_key_q <= fold2.key;
       stage2_grid_above_q <= grid_above_next;
       stage2_write_q <= grid_write_next;
     end
