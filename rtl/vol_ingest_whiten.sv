@@ -309,8 +309,8 @@ module vol_ingest_whiten
           end
         end else if (int'(cyc_q) < int'(col_q) - t) begin
           term_issue[t] = 1'b1;
-          term_p[t] = fac_q[col_q][t+int'(cyc_q)];
-          term_q[t] = inv_q[t+int'(cyc_q)][t];
+          term_p[t] = fac_q[col_q][2'(t)+cyc_q[1:0]];
+          term_q[t] = inv_q[2'(t)+cyc_q[1:0]][t];
         end
       end
     end
@@ -346,61 +346,33 @@ module vol_ingest_whiten
   end
 
   for (genvar t = 0; t < Lanes; t++) begin : g_term
-    logic signed [TermProdW-1:0] ii;
-    logic signed [TermProdW-1:0] qq;
-    logic signed [TermProdW-1:0] iq;
-    logic signed [TermProdW-1:0] qi;
+    logic signed [TermProdW-1:0] product[2][2];
 
-    vol_ingest_mul #(
-        .AW(FacW),
-        .BW(InvW)
-    ) u_ii (
-        .clk_i(clk_i),
-        .a_i  (term_p_q[t][0]),
-        .b_i  (term_q_q[t][0]),
-        .p_o  (ii)
-    );
-
-    vol_ingest_mul #(
-        .AW(FacW),
-        .BW(InvW)
-    ) u_qq (
-        .clk_i(clk_i),
-        .a_i  (term_p_q[t][1]),
-        .b_i  (term_q_q[t][1]),
-        .p_o  (qq)
-    );
-
-    vol_ingest_mul #(
-        .AW(FacW),
-        .BW(InvW)
-    ) u_iq (
-        .clk_i(clk_i),
-        .a_i  (term_p_q[t][0]),
-        .b_i  (term_q_q[t][1]),
-        .p_o  (iq)
-    );
-
-    vol_ingest_mul #(
-        .AW(FacW),
-        .BW(InvW)
-    ) u_qi (
-        .clk_i(clk_i),
-        .a_i  (term_p_q[t][1]),
-        .b_i  (term_q_q[t][0]),
-        .p_o  (qi)
-    );
+    // Multiply each part of p by each part of q
+    for (genvar p_part = 0; p_part < 2; p_part++) begin : g_p
+      for (genvar q_part = 0; q_part < 2; q_part++) begin : g_q
+        vol_ingest_mul #(
+            .AW(FacW),
+            .BW(InvW)
+        ) u_mul (
+            .clk_i(clk_i),
+            .a_i  (term_p_q[t][p_part]),
+            .b_i  (term_q_q[t][q_part]),
+            .p_o  (product[p_part][q_part])
+        );
+      end
+    end
 
     // Sum each part exactly and round it once
     always_ff @(posedge clk_i) begin
       logic signed [TermProdW:0] real_sum;
       logic signed [TermProdW:0] imag_sum;
       if (term_conj_pipe_q[t][1]) begin
-        real_sum = (TermProdW + 1)'(ii) + (TermProdW + 1)'(qq);
-        imag_sum = (TermProdW + 1)'(qi) - (TermProdW + 1)'(iq);
+        real_sum = (TermProdW + 1)'(product[0][0]) + (TermProdW + 1)'(product[1][1]);
+        imag_sum = (TermProdW + 1)'(product[1][0]) - (TermProdW + 1)'(product[0][1]);
       end else begin
-        real_sum = (TermProdW + 1)'(ii) - (TermProdW + 1)'(qq);
-        imag_sum = (TermProdW + 1)'(iq) + (TermProdW + 1)'(qi);
+        real_sum = (TermProdW + 1)'(product[0][0]) - (TermProdW + 1)'(product[1][1]);
+        imag_sum = (TermProdW + 1)'(product[0][1]) + (TermProdW + 1)'(product[1][0]);
       end
       term_sum_q[t][0] <= TermW'((real_sum + (TermProdW + 1)'(1 << (WhitenFrac - 1))) >>> WhitenFrac);
       term_sum_q[t][1] <= TermW'((imag_sum + (TermProdW + 1)'(1 << (WhitenFrac - 1))) >>> WhitenFrac);
@@ -460,8 +432,8 @@ module vol_ingest_whiten
                 for (int r = 0; r < MaxAnt; r++) begin
                   for (int s = r + 1; s < MaxAnt; s++) begin
                     if (off_index(r, s) == item - MaxAnt && s < int'(nr_q)) begin
-                      scale_x[t][0] = OpW'($signed(off_q[item-MaxAnt][0]));
-                      scale_x[t][1] = OpW'($signed(off_q[item-MaxAnt][1]));
+                      scale_x[t][0] = OpW'($signed(off_q[off_index(r, s)][0]));
+                      scale_x[t][1] = OpW'($signed(off_q[off_index(r, s)][1]));
                     end
                   end
                 end
@@ -670,8 +642,13 @@ module vol_ingest_whiten
           acc_q[t][0] <= AccW'(load_diag_q[t]);
           acc_q[t][1] <= '0;
         end else if (t > int'(col_q)) begin
-          acc_q[t][0] <= AccW'($signed(load_low_q[t][col_q][0]));
-          acc_q[t][1] <= AccW'($signed(load_low_q[t][col_q][1]));
+          // Read only the entries below the diagonal, the only ones written
+          for (int col = 0; col < t; col++) begin
+            if (col == int'(col_q)) begin
+              acc_q[t][0] <= AccW'($signed(load_low_q[t][col][0]));
+              acc_q[t][1] <= AccW'($signed(load_low_q[t][col][1]));
+            end
+          end
         end else begin
           acc_q[t] <= '0;
         end
