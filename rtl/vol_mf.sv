@@ -23,11 +23,7 @@ module vol_mf
 
   // Sizes of the substitution pipeline
   localparam int unsigned Steps = 2 * MaxLayers;
-  // REs between acceptance and delivery. Twelve cover the pipeline at one RE
-  // per 4 cycles, and two more keep the rate through short output stalls.
-  // The gain queue of vol_mf_lin has the same depth.
-  localparam int unsigned Slots = 14;
-  localparam int unsigned SlotW = $clog2(Slots + 1);
+  localparam int unsigned SlotW = $clog2(MfSlots + 1);
   localparam int unsigned OffW = 6;
   localparam int unsigned HalfW = 17;
   localparam int unsigned CHalfW = 14;
@@ -183,7 +179,7 @@ module vol_mf
   assign linear = (re_i.re.tok.job.mode == ModeLinear);
   assign order_count = re_i.re.tok.job.nt;
   assign last_order = (3'(order_q) + 3'd1 >= order_count);
-  assign slot_free = (32'(in_use_q) < Slots);
+  assign slot_free = (32'(in_use_q) < MfSlots);
   assign issue = re_valid_i && (slot_free || order_q != '0);
   assign sub_issue = issue && (!linear || order_q == '0);
   assign accept = issue && last_order;
@@ -657,7 +653,7 @@ module vol_mf
   assign side_in.erase = re_i.entry.erase;
 
   vol_mf_fifo #(
-      .Depth (Slots),
+      .Depth (MfSlots),
       .data_t(side_t)
   ) u_side_fifo (
       .clk_i  (clk_i),
@@ -671,7 +667,7 @@ module vol_mf
   );
 
   vol_mf_fifo #(
-      .Depth (Slots),
+      .Depth (MfSlots),
       .data_t(result_t)
   ) u_result_fifo (
       .clk_i  (clk_i),
@@ -728,7 +724,7 @@ module vol_mf
   else $error("vol_mf: output changed before it was taken");
 
   // Never more REs than slots
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_use_q) <= Slots)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_use_q) <= MfSlots)
   else $error("vol_mf: slot count overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !side_full)
   else $error("vol_mf: side FIFO overflow");

@@ -22,10 +22,9 @@ module vol_mf_lin
 );
 
   // The queue holds one entry per RE slot of vol_mf, which bounds the linear
-  // REs in flight. Change both sizes together.
-  localparam int unsigned Slots = 14;
-  localparam int unsigned LinPtrW = $clog2(Slots);
-  localparam int unsigned LinCountW = $clog2(Slots + 1);
+  // REs in flight
+  localparam int unsigned LinPtrW = $clog2(MfSlots);
+  localparam int unsigned LinCountW = $clog2(MfSlots + 1);
   localparam int unsigned HalfW = 17;
   localparam int unsigned PivotOne = 256;
   localparam int unsigned RecipW = IsqW;
@@ -212,7 +211,7 @@ module vol_mf_lin
   lin_t lin_head;
 
   function automatic logic [LinPtrW-1:0] next_lin(logic [LinPtrW-1:0] ptr);
-    return (32'(ptr) == Slots - 1) ? '0 : ptr + 1'b1;
+    return (32'(ptr) == MfSlots - 1) ? '0 : ptr + 1'b1;
   endfunction
 
   // Collect the layers of the RE
@@ -251,7 +250,7 @@ module vol_mf_lin
 
   vol_ram_1r1w #(
       .Width($bits(lin_t)),
-      .Depth(Slots)
+      .Depth(MfSlots)
   ) u_lin_ram (
       .clk_i  (clk_i),
       .we_i   (lin_push),
@@ -316,7 +315,7 @@ module vol_mf_lin
   // Gains reach the estimate before their RE, and never overflow their queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> lin_count_q != '0)
   else $error("vol_mf_lin: linear gains late for their RE");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_push |-> 32'(lin_count_q) < Slots)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_push |-> 32'(lin_count_q) < MfSlots)
   else $error("vol_mf_lin: linear gain queue overflow");
 
   // The gain pipeline runs in step with its root

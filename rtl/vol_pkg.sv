@@ -73,6 +73,11 @@ package vol_pkg;
   // Cycles from a lane input to its metric
   localparam int unsigned LaneLatency = 3;
 
+  // REs between acceptance and delivery in vol_mf, which is also the depth of
+  // the gain queue of vol_mf_lin. Twelve cover the pipeline at one RE per 4
+  // cycles, and two more keep the rate through short output stalls.
+  localparam int unsigned MfSlots = 14;
+
   localparam int unsigned JobSeqW = 4;
   localparam int unsigned RecoverW = 10;  // recoveries of one RE, at most 4 * 255
   localparam int unsigned TagW = 16;
