@@ -456,6 +456,7 @@ module vol_ingest
 
   // Place h(r,l) from byte (l NR + r) 4
   always_comb begin
+    logic [3:0] word;
     est_raw_tag = '0;
     est_raw_tag.half = est_half_q;
     est_raw_tag.est = est_count_q;
@@ -464,9 +465,10 @@ module vol_ingest
     est_raw_h = '0;
     for (int l = 0; l < MaxLayers; l++) begin
       for (int r = 0; r < MaxAnt; r++) begin
+        word = 4'(l * int'(est_nr_q) + r);
         if (l < int'(est_nt_q) && r < int'(est_nr_q)) begin
-          est_raw_h[r][l][0] = entry_bytes[32*(l*int'(est_nr_q)+r)+:16];
-          est_raw_h[r][l][1] = entry_bytes[32*(l*int'(est_nr_q)+r)+16+:16];
+          est_raw_h[r][l][0] = entry_bytes[32*word+:16];
+          est_raw_h[r][l][1] = entry_bytes[32*word+16+:16];
         end
       end
     end
@@ -503,41 +505,34 @@ module vol_ingest
   // Group contexts, pushed at preparation and taken by the first RE
   // ---------------------------------------------------------------------------
 
-  group_ctx_t ctx_mem[CtxDepth];
-  logic [CtxPtrW-1:0] ctx_wr_q;
-  logic [CtxPtrW-1:0] ctx_rd_q;
-  logic [CtxPtrW:0] ctx_count_q;
+  group_ctx_t ctx_new;
+  group_ctx_t ctx_head;
+  logic ctx_empty;
+  logic [CtxPtrW:0] ctx_count;
   logic ctx_pop;
   group_ctx_t ctx_active_q;
 
-  assign ctx_full = (ctx_count_q == (CtxPtrW + 1)'(CtxDepth));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_wr_q <= '0;
-      ctx_rd_q <= '0;
-      ctx_count_q <= '0;
-    end else begin
-      if (ctx_push) begin
-        ctx_wr_q <= ctx_wr_q + 1'b1;
-      end
-      if (ctx_pop) begin
-        ctx_rd_q <= ctx_rd_q + 1'b1;
-      end
-      ctx_count_q <= ctx_count_q + (CtxPtrW + 1)'(ctx_push) - (CtxPtrW + 1)'(ctx_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ctx_push) begin
-      ctx_mem[ctx_wr_q] <= '{
+  assign ctx_new = '{
           exp_ch: ready_q.exp_ch,
           exp_sym: ready_q.exp_sym,
           clip_level: ready_flags_q.cmd.glob.clip_level,
           coef: ready_q.coef
       };
-    end
-  end
+
+  vol_dma_fifo #(
+      .Depth (CtxDepth),
+      .data_t(group_ctx_t)
+  ) u_ctx_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ctx_push),
+      .data_i (ctx_new),
+      .pop_i  (ctx_pop),
+      .data_o (ctx_head),
+      .empty_o(ctx_empty),
+      .full_o (ctx_full),
+      .count_o(ctx_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Detection: align samples and detect clipping
@@ -550,8 +545,8 @@ module vol_ingest
 
   // A token opens a new group at its first RE
   assign group_start = tok_i.first_chunk && (tok_i.sym == '0);
-  assign ctx_now = group_start ? ctx_mem[ctx_rd_q] : ctx_active_q;
-  assign join_valid = tok_valid_i && y_valid_i && (!group_start || (ctx_count_q != '0));
+  assign ctx_now = group_start ? ctx_head : ctx_active_q;
+  assign join_valid = tok_valid_i && y_valid_i && (!group_start || !ctx_empty);
   assign tok_ready_o = join_valid && stage_ready;
   assign y_ready_o = join_valid && stage_ready;
   assign ctx_pop = tok_valid_i && tok_ready_o && group_start;
@@ -560,17 +555,21 @@ module vol_ingest
     if (!rst_ni) begin
       ctx_active_q <= '0;
     end else if (ctx_pop) begin
-      ctx_active_q <= ctx_mem[ctx_rd_q];
+      ctx_active_q <= ctx_head;
     end
   end
 
   // Shift each component by the exponent difference
   logic signed [ExpW:0] shift;
+  logic [2**SymW-1:0][ExpW-1:0] exp_sym_padded;
   re_tag_t re_next;
   logic [MaxAnt-1:0][0:0][1:0][SampleW-1:0] aligned;
   logic clip_next;
 
-  assign shift = $signed({1'b0, ctx_now.exp_sym[tok_i.sym]}) - $signed({1'b0, ctx_now.exp_ch});
+  // Pad the symbol exponents to the index range. Symbols stop below MaxSym, so
+  // the zero padding is never read.
+  assign exp_sym_padded = (2 ** SymW * ExpW)'(ctx_now.exp_sym);
+  assign shift = $signed({1'b0, exp_sym_padded[tok_i.sym]}) - $signed({1'b0, ctx_now.exp_ch});
 
   always_comb begin
     re_next = '0;
@@ -669,9 +668,9 @@ module vol_ingest
   else $error("vol_ingest: header sent while estimates of the group before it are pending");
 
   // Keep the group contexts within their depth
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_count_q <= (CtxPtrW + 1)'(CtxDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_count <= (CtxPtrW + 1)'(CtxDepth))
   else $error("vol_ingest: group context overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_pop |-> ctx_count_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_pop |-> !ctx_empty)
   else $error("vol_ingest: RE of a group without context");
 
   // Match records to their commands

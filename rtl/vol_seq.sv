@@ -210,12 +210,11 @@ module vol_seq
   logic ch_commit;
   logic ch_done;
 
-  pend_grp_t pend_q[PendDepth];
+  pend_grp_t pend_new;
   pend_grp_t pend_head;
-  logic [PendPtrW-1:0] pend_wr_q;
-  logic [PendPtrW-1:0] pend_rd_q;
-  logic [PendPtrW:0] pend_count_q;
+  logic pend_empty;
   logic pend_full;
+  logic [PendPtrW:0] pend_count;
 
   logic [GrpPtrW-1:0] grp_wr_q;
   logic [GrpPtrW-1:0] grp_ck_q;
@@ -251,7 +250,6 @@ module vol_seq
 
   // Issue prep and group record up to two groups ahead of the channel read, so that the
   // whitening matrix is ready before the group's half frees up
-  assign pend_full = pend_count_q == (PendPtrW + 1)'(PendDepth);
   assign prep_commit = (prep_state_q == PrepWait) && !pend_full;
   assign prep_done = (prep_state_q == PrepIssue) && !prep_valid_o && !rd_grp_valid_q;
 
@@ -369,38 +367,32 @@ module vol_seq
       (job_ch_wide_q ? AddrW'({grp_est_first, 6'd0}) : AddrW'({grp_est_first, 5'd0}));
   assign grp_ch_bytes = job_ch_wide_q ? LenW'({grp_n_est, 6'd0}) : LenW'({grp_n_est, 5'd0});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_wr_q <= '0;
-      pend_rd_q <= '0;
-      pend_count_q <= '0;
-    end else begin
-      if (prep_commit) begin
-        pend_wr_q <= pend_wr_q + 1'b1;
-      end
-      if (ch_commit) begin
-        pend_rd_q <= pend_rd_q + 1'b1;
-      end
-      pend_count_q <= pend_count_q + (PendPtrW + 1)'(prep_commit) - (PendPtrW + 1)'(ch_commit);
-    end
-  end
+  assign pend_new = '{ctx: grp_new, ch_addr: grp_ch_addr, ch_bytes: grp_ch_bytes};
 
-  always_ff @(posedge clk_i) begin
-    if (prep_commit) begin
-      pend_q[pend_wr_q] <= '{ctx: grp_new, ch_addr: grp_ch_addr, ch_bytes: grp_ch_bytes};
-    end
-  end
+  vol_dma_fifo #(
+      .Depth (PendDepth),
+      .data_t(pend_grp_t)
+  ) u_pend_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (prep_commit),
+      .data_i (pend_new),
+      .pop_i  (ch_commit),
+      .data_o (pend_head),
+      .empty_o(pend_empty),
+      .full_o (pend_full),
+      .count_o(pend_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Channel read, once the group's half is free
   // ---------------------------------------------------------------------------
 
   // Let a half take a new group when empty, or in the last symbol of its only group
-  assign pend_head = pend_q[pend_rd_q];
   assign half_free = (half_load_q[pend_head.ctx.half] == '0) ||
       ((half_load_q[pend_head.ctx.half] == HalfLoadW'(1)) && half_last_q[pend_head.ctx.half]);
   assign grp_full = (grp_wr_q - grp_tok_q) == GrpPtrW'(GrpDepth);
-  assign ch_commit = (pend_count_q != '0) && !rd_ch_valid_q && half_free && !grp_full;
+  assign ch_commit = !pend_empty && !rd_ch_valid_q && half_free && !grp_full;
   assign ch_done = rd_ch_valid_q && rd_ready_i[RdChannel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -792,8 +784,7 @@ module vol_seq
       ch_commit |-> (half_load_q[pend_head.ctx.half] == '0) ||
       ((half_load_q[pend_head.ctx.half] == HalfLoadW'(1)) && half_last_q[pend_head.ctx.half]));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pend_count_q <= (PendPtrW + 1)'(PendDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_count <= (PendPtrW + 1)'(PendDepth));
 
   for (genvar h = 0; h < 2; h++) begin : gen_half_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) half_load_q[h] <= HalfLoadW'(2));
