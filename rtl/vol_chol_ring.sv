@@ -58,6 +58,7 @@ module vol_chol_ring
   localparam int unsigned NumOff = 6;
   localparam int unsigned NumCol = 3;
   localparam int unsigned WriteStage = 11;
+  localparam int unsigned SlotRange = 2 ** SlotW;
 
   // Working matrix, lower triangle in depth order (l21 l31 l32 l41 l42 l43)
   typedef struct packed {
@@ -95,7 +96,8 @@ module vol_chol_ring
   // Shared prefix rows are skipped, the orderings that own them supply them
   function automatic step_t step_info(logic [2:0] nt, logic [StepW-1:0] index);
     localparam step_t Nt3Steps[8] = '{5'h05, 5'h02, 5'h00, 5'h0D, 5'h0A, 5'h15, 5'h12, 5'h10};
-    localparam step_t Nt4Steps[12] = '{
+    // Twelve steps at NT 4, padded with zeros to the range of the step index
+    localparam step_t Nt4Steps[16] = '{
         5'h07,
         5'h04,
         5'h02,
@@ -107,7 +109,11 @@ module vol_chol_ring
         5'h12,
         5'h10,
         5'h1F,
-        5'h1C
+        5'h1C,
+        5'h00,
+        5'h00,
+        5'h00,
+        5'h00
     };
     step_t info;
     if (nt == 3'd1) begin
@@ -229,6 +235,49 @@ module vol_chol_ring
   vol_factor_t [Slots-1:0][MaxOrders-1:0] fac_q;
   logic [Slots-1:0][2:0][1:0][GW-1:0] dsave_q;
 
+  // Read the slots through views padded to the range of a slot index. Slot
+  // indices stay below Slots, so the zero padding is never read.
+  logic [SlotRange-1:0] busy_rd;
+  logic [SlotRange-1:0][StepW-1:0] step_rd;
+  logic [SlotRange-1:0][StepW-1:0] nsteps_rd;
+  logic [SlotRange-1:0][SeqW-1:0] seq_rd;
+  logic [SlotRange-1:0][2:0] nt_rd;
+  vol_mode_e [SlotRange-1:0] mode_rd;
+  logic [SlotRange-1:0][GW-1:0] load_rd;
+  logic [SlotRange-1:0] half_rd;
+  logic [SlotRange-1:0][EstIdxW-1:0] est_rd;
+  logic [SlotRange-1:0] last_rd;
+  meta_t [SlotRange-1:0] meta_rd;
+  mat_t [SlotRange-1:0] gram_rd;
+  mat_t [SlotRange-1:0] work_rd;
+  logic [SlotRange-1:0][MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_rd;
+  vol_factor_t [SlotRange-1:0][MaxOrders-1:0] fac_rd;
+  logic [SlotRange-1:0][3:0][1:0][GW-1:0] dsave_rd;
+
+  assign busy_rd = $bits(busy_rd)'(busy_q);
+  assign step_rd = $bits(step_rd)'(step_q);
+  assign nsteps_rd = $bits(nsteps_rd)'(nsteps_q);
+  assign seq_rd = $bits(seq_rd)'(seq_q);
+  assign nt_rd = $bits(nt_rd)'(nt_q);
+  assign mode_rd = $bits(mode_rd)'(mode_q);
+  assign load_rd = $bits(load_rd)'(load_q);
+  assign half_rd = $bits(half_rd)'(half_q);
+  assign est_rd = $bits(est_rd)'(est_q);
+  assign last_rd = $bits(last_rd)'(last_q);
+  assign meta_rd = $bits(meta_rd)'(meta_q);
+  assign gram_rd = $bits(gram_rd)'(gram_q);
+  assign work_rd = $bits(work_rd)'(work_q);
+  assign hs_rd = $bits(hs_rd)'(hs_q);
+  assign fac_rd = $bits(fac_rd)'(fac_q);
+
+  // Pad the saved d values to four orderings as well
+  always_comb begin
+    dsave_rd = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      dsave_rd[slot][2:0] = dsave_q[slot];
+    end
+  end
+
   logic [SlotW-1:0] ptr_q;
   logic [SeqW-1:0] enter_seq_q;
   logic [SeqW-1:0] retire_seq_q;
@@ -249,20 +298,20 @@ module vol_chol_ring
   mat_t work_src;
   logic [GW-1:0] step_load;
 
-  assign cur_busy = busy_q[ptr_q];
-  assign cur_done = cur_busy && (step_q[ptr_q] == nsteps_q[ptr_q]);
-  assign retire = cur_done && (seq_q[ptr_q] == retire_seq_q) && ret_credit_i;
+  assign cur_busy = busy_rd[ptr_q];
+  assign cur_done = cur_busy && (step_rd[ptr_q] == nsteps_rd[ptr_q]);
+  assign retire = cur_done && (seq_rd[ptr_q] == retire_seq_q) && ret_credit_i;
   assign in_ready_o = !cur_busy || retire;
   assign load_new = in_valid_i && in_ready_o;
   assign issue = load_new || (cur_busy && !cur_done);
 
   always_comb begin
-    step_nt = load_new ? in_nt_i : nt_q[ptr_q];
-    step_index = load_new ? '0 : step_q[ptr_q];
-    step_load = load_new ? in_load_i : load_q[ptr_q];
+    step_nt = load_new ? in_nt_i : nt_rd[ptr_q];
+    step_index = load_new ? '0 : step_rd[ptr_q];
+    step_load = load_new ? in_load_i : load_rd[ptr_q];
     info = step_info(step_nt, step_index);
-    gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_q[ptr_q];
-    work_cur = work_q[ptr_q];
+    gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_rd[ptr_q];
+    work_cur = work_rd[ptr_q];
     work_src = info.reload ? permute(gram_src, order_layers(step_nt, info.t)) : work_cur;
   end
 
@@ -643,13 +692,13 @@ module vol_chol_ring
         if (UpdA[upd] < s11_row_q) begin
           if (UpdA[upd] == UpdB[upd]) begin
             work_q[s11_slot_q].diag[UpdA[upd]] <=
-                schur_sub(work_q[s11_slot_q].diag[UpdA[upd]], s11_upd_q[upd][0]);
+                schur_sub(work_rd[s11_slot_q].diag[UpdA[upd]], s11_upd_q[upd][0]);
           end else begin
             for (int part = 0; part < 2; part++) begin
               work_q[s11_slot_q].off[lower_index(
                   int'(UpdA[upd]), int'(UpdB[upd])
               )][part] <= schur_sub(
-                  work_q[s11_slot_q].off[lower_index(
+                  work_rd[s11_slot_q].off[lower_index(
                       int'(UpdA[upd]), int'(UpdB[upd])
                   )][part],
                   s11_upd_q[upd][part]
@@ -676,7 +725,7 @@ module vol_chol_ring
   logic [2:0] s8_nt;
   logic [LayerW-1:0] s8_t;
 
-  assign s8_nt = nt_q[s8_tag_q.slot];
+  assign s8_nt = nt_rd[s8_tag_q.slot];
   assign s8_t  = s8_tag_q.t;
 
   // Pick the step that closes each depth-2 pivot
@@ -709,13 +758,13 @@ module vol_chol_ring
       deep_slot_o <= s8_tag_q.slot;
       deep_lane_o <= deep_lane;
       if (s8_tag_q.row == 2'd1) begin
-        deep_d1_o  <= dsave_q[s8_tag_q.slot][0][0];
+        deep_d1_o  <= dsave_rd[s8_tag_q.slot][0][0];
         deep_d2_o  <= GW'(s8_tag_q.d);
         deep_l21_o <= {s8_l[2], s8_l[1]};
       end else begin
         deep_d1_o  <= GW'(s8_tag_q.d);
-        deep_d2_o  <= dsave_q[s8_tag_q.slot][s8_t][1];
-        deep_l21_o <= fac_q[s8_tag_q.slot][s8_t].l_off[0];
+        deep_d2_o  <= dsave_rd[s8_tag_q.slot][s8_t][1];
+        deep_l21_o <= fac_rd[s8_tag_q.slot][s8_t].l_off[0];
       end
     end
   end
@@ -757,21 +806,21 @@ module vol_chol_ring
 
   always_ff @(posedge clk_i) begin
     if (retire) begin
-      ret_half_o <= half_q[ptr_q];
-      ret_est_o  <= est_q[ptr_q];
-      ret_last_o <= last_q[ptr_q];
-      ret_hs_o   <= hs_q[ptr_q];
-      ret_fac_o  <= share_rows(fac_q[ptr_q], nt_q[ptr_q]);
+      ret_half_o <= half_rd[ptr_q];
+      ret_est_o  <= est_rd[ptr_q];
+      ret_last_o <= last_rd[ptr_q];
+      ret_hs_o   <= hs_rd[ptr_q];
+      ret_fac_o  <= share_rows(fac_rd[ptr_q], nt_rd[ptr_q]);
       ret_slot_o <= ptr_q;
       for (int t = 0; t < 3; t++) begin
-        ret_d1_o[t] <= dsave_q[ptr_q][t][0];
+        ret_d1_o[t] <= dsave_rd[ptr_q][t][0];
       end
       for (int t = 0; t < 2; t++) begin
-        ret_d2_o[t] <= dsave_q[ptr_q][t][1];
+        ret_d2_o[t] <= dsave_rd[ptr_q][t][1];
       end
-      ret_nt_o   <= nt_q[ptr_q];
-      ret_mode_o <= mode_q[ptr_q];
-      ret_meta_o <= meta_q[ptr_q];
+      ret_nt_o   <= nt_rd[ptr_q];
+      ret_mode_o <= mode_rd[ptr_q];
+      ret_meta_o <= meta_rd[ptr_q];
     end
   end
 

@@ -32,9 +32,10 @@ module vol_ingest_apply
 
   typedef logic [MaxAnt-1:0][Cols-1:0][1:0][WhitenW-1:0] out_t;
 
-  // Entry e of an item is row e mod 4 of column e / 4
+  // Entry e of an item is row e mod 4 of column e / 4. A single column takes
+  // no index bits, because its entries are 0 to 3.
   function automatic logic [ColW-1:0] entry_col(logic [StepW-1:0] entry);
-    return ColW'(entry >> 2);
+    return (Cols > 1) ? ColW'(entry >> 2) : '0;
   endfunction
 
   function automatic logic signed [WhitenW-1:0] round_sat(logic signed [SumW-1:0] value);
@@ -152,8 +153,10 @@ module vol_ingest_apply
       col = entry_col(lane_entry[lane]);
       for (int s = 0; s < MaxAnt; s++) begin
         coef_op_q[s] <= '0;
-        if (lane_active[lane] && s <= int'(row)) begin
-          coef_op_q[s] <= coef_q[(int'(row)*(int'(row)+1))/2+s];
+        for (int r = s; r < MaxAnt; r++) begin
+          if (lane_active[lane] && r == int'(row)) begin
+            coef_op_q[s] <= coef_q[(r*(r+1))/2+s];
+          end
         end
         x_op_q[s] <= x_q[s][col];
       end

@@ -30,6 +30,21 @@ module vol_isq
   localparam int unsigned DiffW = 10;
   localparam int unsigned InterpW = DiffW + FracW + 1;
   localparam int unsigned Stages = 5;
+  localparam int unsigned RomSize = 2 ** IndexW;
+
+  // Repeat the last entry up to the full index range. A normalized mantissa
+  // never reads past the last entry, so the padding only defines the netlist.
+  function automatic logic [RomSize-1:0][IsqW-1:0] padded_table();
+    logic [RomSize-1:0][IsqW-1:0] rom;
+    logic [IndexW-1:0] entry;
+    for (int unsigned index = 0; index < RomSize; index++) begin
+      entry = IndexW'((index < IsqTableSize) ? index : IsqTableSize - 1);
+      rom[index] = IsqTable[entry];
+    end
+    return rom;
+  endfunction
+
+  localparam logic [RomSize-1:0][IsqW-1:0] IsqRom = padded_table();
 
   logic [Stages-1:0] valid_q;
   tag_t [Stages-1:0] tag_q;
@@ -120,8 +135,8 @@ module vol_isq
   end
 
   always_ff @(posedge clk_i) begin
-    base_q  <= IsqTable[index];
-    diff_q  <= DiffW'($signed({1'b0, IsqTable[index+1]}) - $signed({1'b0, IsqTable[index]}));
+    base_q  <= IsqRom[index];
+    diff_q  <= DiffW'($signed({1'b0, IsqRom[index+1'b1]}) - $signed({1'b0, IsqRom[index]}));
     fine_q  <= mant_q[FracW-1:0];
     exp3_q  <= exp2_q;
     zero3_q <= zero2_q;

@@ -140,17 +140,26 @@ module vol_seq_end
   assign evt_stat_done = evt_valid_i && evt_i.wr_done && (evt_i.wr_kind == WrStatus);
   assign evt_error = evt_valid_i && (evt_i.rd_err || (evt_i.wr_err && (evt_i.wr_kind == WrLlr)));
 
-  always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      entry_q[tail_idx].tag <= alloc_tag_i;
-      entry_q[tail_idx].status_addr <= alloc_status_addr_i;
-      entry_q[tail_idx].code <= alloc_code_i;
-      entry_q[tail_idx].field <= alloc_field_i;
-      entry_q[tail_idx].err_addr <= '0;
-    end
-    if (evt_error && (entry_q[evt_i.jseq].code == StatusOk)) begin
-      entry_q[evt_i.jseq].code <= evt_i.rd_err ? StatusReadErr : StatusWriteErr;
-      entry_q[evt_i.jseq].err_addr <= evt_i.addr;
+  // Reset the entries. The status and job-end logic read the entry at their
+  // pointers in every cycle, also before a job is allocated there, and its code
+  // steers them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        entry_q[entry] <= '0;
+      end
+    end else begin
+      if (alloc) begin
+        entry_q[tail_idx].tag <= alloc_tag_i;
+        entry_q[tail_idx].status_addr <= alloc_status_addr_i;
+        entry_q[tail_idx].code <= alloc_code_i;
+        entry_q[tail_idx].field <= alloc_field_i;
+        entry_q[tail_idx].err_addr <= '0;
+      end
+      if (evt_error && (entry_q[evt_i.jseq].code == StatusOk)) begin
+        entry_q[evt_i.jseq].code <= evt_i.rd_err ? StatusReadErr : StatusWriteErr;
+        entry_q[evt_i.jseq].err_addr <= evt_i.addr;
+      end
     end
   end
 
