@@ -8,6 +8,10 @@ SYNTH_SDC ?= syn/vol.sdc
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PATHS ?= 20
 
+# Largest array built from registers. The write path's beat buffer holds 20
+# beats of 289 bits (5,780) in registers, above the tool's default of 4,096.
+SYNTH_MEMORY_BITS ?= 6144
+
 # Lines of the log that the console shows
 SYNTH_SHOW := '^(synth:|ERROR|Note: \[FLOW-04[0-2]|cells |registers |area |worst slack)'
 
@@ -16,7 +20,7 @@ SYNTH_SHOW := '^(synth:|ERROR|Note: \[FLOW-04[0-2]|cells |registers |area |worst
 #   $(call synth_run,TOP,FILELIST,OUTDIR)
 synth_run = { mkdir -p $(3) && \
 	( $(SYNTH) $(SYNTH_SCRIPT) top=$(1) flist=$(2) out=$(3) sdc=$(SYNTH_SDC) \
-		threads=$(SYNTH_THREADS) paths=$(SYNTH_PATHS) defines=VOL_RAM_MACROS \
+		threads=$(SYNTH_THREADS) paths=$(SYNTH_PATHS) memory_bits=$(SYNTH_MEMORY_BITS) defines=VOL_RAM_MACROS \
 		libs="$(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)" \
 		lefs="$(TECH_LEF) $(CELL_LEFS) $(ADDITIONAL_LEFS)" \
 		dont_use="$(DONT_USE_CELLS)"; echo $$? > $(3)/exit ) 2>&1 | \
