@@ -132,17 +132,25 @@ formal-%:
 	@echo "formal: $(FORMAL_WHAT_$*)"
 	sby -f -d $(FORMAL)/$* dv/formal/$*.sby
 
+# Copy a file as gold, apply a mutant's sed script for gate, and run the mutant's eqy proof.
+# An unchanged copy stops the run, because gold against gold proves nothing.
+define mutant_eqy
+	@echo "mutants: equivalence of $(1)"
+	@rm -rf $(BUILD)/eqy_$(1) && mkdir -p $(BUILD)/eqy_$(1)
+	cp $(2) $(BUILD)/eqy_$(1)/gold.sv
+	sed $(3) $(2) > $(BUILD)/eqy_$(1)/gate.sv
+	@if cmp -s $(BUILD)/eqy_$(1)/gold.sv $(BUILD)/eqy_$(1)/gate.sv; then \
+		echo "mutants: the line of $(1) is not in $(2)"; exit 1; fi
+	cd $(BUILD)/eqy_$(1) && eqy -f -j $(JOBS) ../../dv/mutants/$(1).eqy
+endef
+
+# Sed scripts of the proved mutants, kept apart because make counts the brackets of a call
+M29_SED := 's/rounded > PivProdW/rounded >= PivProdW/'
+M04_SED := 's/survivors = (paths < PathW/survivors = (paths <= PathW/'
+
 mutants-equivalence:
-	@echo "mutants: equivalence of m29"
-	@rm -rf $(BUILD)/eqy_m29 && mkdir -p $(BUILD)/eqy_m29
-	cp rtl/vol_chol_post.sv $(BUILD)/eqy_m29/gold.sv
-	sed 's/rounded > PivProdW/rounded >= PivProdW/' rtl/vol_chol_post.sv > $(BUILD)/eqy_m29/gate.sv
-	cd $(BUILD)/eqy_m29 && eqy -f ../../dv/mutants/m29.eqy
-	@echo "mutants: equivalence of m04"
-	@rm -rf $(BUILD)/eqy_m04 && mkdir -p $(BUILD)/eqy_m04
-	cp rtl/vol_seq.sv $(BUILD)/eqy_m04/gold.sv
-	sed 's/survivors = (paths < PathW/survivors = (paths <= PathW/' rtl/vol_seq.sv > $(BUILD)/eqy_m04/gate.sv
-	cd $(BUILD)/eqy_m04 && eqy -f ../../dv/mutants/m04.eqy
+	$(call mutant_eqy,m29,rtl/vol_chol_post.sv,$(M29_SED))
+	$(call mutant_eqy,m04,rtl/vol_seq.sv,$(M04_SED))
 
 clean:
 	rm -rf $(BUILD)

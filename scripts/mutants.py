@@ -447,6 +447,10 @@ def draw(args):
     print(f"draw: {len(new_rows)} rows appended to {table}")
 
 
+def proved(reason):
+    return reason.startswith("proved equivalent")
+
+
 def read_waivers(path):
     waivers = {}
     if path.exists():
@@ -457,7 +461,7 @@ def read_waivers(path):
                 if not reason.strip():
                     sys.exit(f"run: waiver {ident} has no reason")
                 waivers[ident] = reason.strip()
-    waived = [ident for ident, reason in waivers.items() if not reason.startswith("proved equivalent")]
+    waived = [ident for ident, reason in waivers.items() if not proved(reason)]
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"run: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers
@@ -677,8 +681,8 @@ def run(args):
             for future in concurrent.futures.as_completed(futures):
                 row, state, note, elapsed = future.result()
                 if state == "survived" and row["id"] in waivers:
-                    state = "waived"
                     note = waivers[row["id"]]
+                    state = "proved" if proved(note) else "waived"
                 results.append((row, state, note))
                 print(f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']} "
                       f"against {row['test']}: {state} in {elapsed:.1f} s"
@@ -693,8 +697,8 @@ def run(args):
     count = {}
     for row, state, _ in results:
         count.setdefault(state, []).append(row["id"])
-    for state in ("survived", "waived", "not built", "line gone", "time-out", "log limit",
-                  "no test"):
+    for state in ("survived", "proved", "waived", "not built", "line gone", "time-out",
+                  "log limit", "no test"):
         if state in count:
             print(f"run: {state}: {' '.join(count[state])}")
     if "not built" in count or "line gone" in count:

@@ -8,7 +8,8 @@ prep -top vol_seq
 read_slang -I ../../rtl ../../rtl/vol_pkg.sv ../../rtl/vol_dma_fifo.sv ../../rtl/vol_seq_end.sv gate.sv --top vol_seq
 prep -top vol_seq
 
-[strategy sby]
-use sby
+# Prove the partitions by SAT induction inside yosys, since the unit splits into
+# about 2,300 partitions and a solver process for each was too slow to finish
+[strategy sat]
+use sat
 depth 2
-engine smtbmc yices
