@@ -61,9 +61,10 @@ module vol_dma_fifo_props #(
                    count_o == ref_count_q && 32'(count_o) <= Depth)
   else $error("vol_dma_fifo_props: occupancy differs from the pushes and pops");
 
-  // Check the head, which covers loss, duplication and order
+  // Check the head, which covers loss, duplication and order. Compare with ===,
+  // because fields that a mode leaves unused carry x in simulation.
   assert_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o || data_o == ref_q[0])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o || data_o === ref_q[0])
   else $error("vol_dma_fifo_props: head is not the oldest entry");
 
   // Tie the storage to the reference, for the induction

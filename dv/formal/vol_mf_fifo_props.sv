@@ -63,9 +63,10 @@ module vol_mf_fifo_props #(
                    32'(ref_count_q) == 32'(stored_q) + 32'(read_pending_q) + 32'(head_valid_q))
   else $error("vol_mf_fifo_props: occupancy differs from the pushes and pops");
 
-  // Check the head, which covers loss, duplication and order
+  // Check the head, which covers loss, duplication and order. Compare with ===,
+  // because fields that a mode leaves unused carry x in simulation.
   assert_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || data_o == ref_q[0])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || data_o === ref_q[0])
   else $error("vol_mf_fifo_props: head is not the oldest entry");
 
   // Bound the wait for the head, which the RAM read delays by two cycles
