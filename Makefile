@@ -91,6 +91,7 @@ synth-units:
 # ---------------------------------------------------------------------------
 
 include dv/tests.mk
+include dv/coverage.mk
 
 test:
 	@rm -rf $(LOGS)
