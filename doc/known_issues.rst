@@ -14,19 +14,25 @@ Features not built
 
    * - Feature
      - State
-   * - Top-level testbench in Verilator
-     - ``make test`` runs the top-level testbench in the simulator, in four
-       states and from a random start state, and runs every unit testbench in
-       Verilator too. The top-level run in Verilator is the separate target
-       ``make test-verilator-top``, because Verilator's own conversion of the
-       whole design takes more than ten minutes before the C++ build starts
-       (measured at 685 s for the 64-lane layout build on a loaded machine).
-   * - Coverage, formal proofs, layout
-     - The ``coverage`` and ``pnr`` make targets do not exist yet, so line and
-       branch coverage and the routed layout with its equivalence check have
-       not been run. ``make formal`` holds one proof (the bound of the Gram
-       sums in ``vol_gram_prep``, by k-induction). The proofs of ordering,
-       ownership and progress that the closure asks for are not written.
+   * - Coverage and formal proofs in CI
+     - ``make coverage`` and ``make formal`` run on their own, and ``.ci/run``
+       calls neither yet. ``make coverage`` took 19 minutes on eight shared
+       cores, most of it the top-level build with coverage, and it fails on
+       cover points that no test reaches (see Failing tests). ``make formal``
+       took 14 minutes with ``make -j8`` on a loaded machine, of which the
+       Gram sum bound alone took 14 to 17 minutes.
+   * - Proofs not written or only bounded
+     - The trellis RE contexts (one RE per context, final passes in order)
+       have no proof. The write path (``dma_wr_bmc14``) is proved to a depth
+       of 14 cycles only, because its properties have no inductive set, and
+       the LLR packer (``llr_pack_bmc4``) to a depth of 4, because no solver
+       passed depth 5 in several minutes, so its byte order rests mainly on
+       the simulation of the same bind module. In the top-level runs the
+       covers of a push into a full DMA FIFO with a pop, and of a pop from a
+       full matched-filter FIFO, never fire.
+   * - Layout
+     - The ``pnr`` make target does not exist, so the routed layout and its
+       equivalence check have not been run.
 
 Failing tests
 -------------
@@ -58,6 +64,18 @@ Failing tests
    * - ``tb_short_streams``
      - Fails its checks at one estimate per subcarrier and at NSC 48 with one
        estimate per 4 subcarriers. The figures are under Missed targets.
+   * - ``make coverage``
+     - Lines (96.2%) and branches (97.8%) are above 90% after the 67
+       exclusions of ``dv/coverage_exclusions.txt``, but 7 of the 135 cover
+       points of ``dv/test_plan.rst`` are never hit (``make coverage``, seed
+       1). Descriptor checks 2, 4, 11, 13 and 14 (``field[N]``) are missed
+       because the ``malformed`` test breaks random fields in three rounds
+       only. ``noise_white`` is missed because the job generator always draws
+       off-diagonal covariance entries. ``reads_full`` (16 read bursts
+       outstanding) is reached by the 256-lane runs in the simulator but not
+       by the 64-lane coverage build. The three throughput tests are left out
+       of the coverage runs, because their targets hold at 256 lanes only and
+       a failing Verilator run writes no data.
    * - ``factor_bound``
      - Measures the unit test's factor bound on the model's own factors over
        the same channel classes. It fails at seed 2 on one nearly collinear
@@ -160,12 +178,29 @@ Weaknesses
        the purge on, every symbol above the threshold counts, so a long
        256-QAM job at four layers can pass 65,535, and ``CNT_RECOVERIES``
        then adds the saturated value.
+   * - Arrays read past their end in the netlist
+     - The synthesis front end still warns that reads of arrays whose size is
+       not a power of two can pass their end in ``vol_chol``,
+       ``vol_dma_fifo`` (the write path's 20-beat buffer), ``vol_chbuf`` and
+       the register arrays of ``vol_ram_sp`` and ``vol_ram_1r1w`` (depths 48
+       and 14). Their pointers wrap or are checked by assertions, so no such
+       read happens in operation, but the netlist is free to return any value
+       there. The other units' arrays were padded to their index range.
    * - Timing margin
      - ``make synth`` meets 320 MHz by the synthesis tool's layout estimate
-       (112 ps to spare), but with ideal clocks the per-bit minima of
-       ``vol_llr_out`` (``layer_min_q`` to ``bit_min_q``) miss by up to
-       350 ps. The path needs one more pipeline stage, which is not built.
+       with 51 ps to spare (3,377,210 cells), but with ideal clocks before
+       repair the worst path misses by 575 ps and the total negative slack
+       is 1,084 ns. The worst paths run from the slicer's item register in
+       ``vol_llr_cost`` to the occupancy of the matched-filter side FIFO
+       (the ready chain from the LLR stage back into ``vol_mf``, -575 ps),
+       from ``kw9_q`` to ``kappa_q`` in ``vol_chol_post`` (-385 ps), into the
+       high partial products of ``vol_gram_mf`` (-360 ps) and into the work
+       registers of ``vol_chol_ring`` (-358 ps). The ready chain needs a
+       register slice between the two units, and the others one more stage
+       each, which are not built. The per-bit minima of ``vol_llr_out``,
+       which missed by 350 ps before, now take two stages and are no longer
+       among the 20 worst endpoints.
        ``vol_trellis`` synthesized alone misses by 181 ps on paths from its
        ``sweep_lane_i`` inputs under the unit's 625 ps input delay, and meets
        with 43 ps to spare when those inputs come from registers, as they do
-       in the full design. ``make pnr`` does not exist yet.
+       in the full design.
