@@ -14,13 +14,11 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage and formal proofs in CI
-     - ``make coverage`` and ``make formal`` run on their own, and ``.ci/run``
-       calls neither yet. ``make coverage`` took 19 minutes on eight shared
-       cores, most of it the top-level build with coverage, and it fails on
-       cover points that no test reaches (see Failing tests). ``make formal``
-       took 14 minutes with ``make -j8`` on a loaded machine, of which the
-       Gram sum bound alone took 14 to 17 minutes.
+   * - Coverage in CI
+     - ``make coverage`` runs on its own, and ``.ci/run`` does not call it
+       yet. It took 19 minutes on eight shared cores, most of it the
+       top-level build with coverage, and it fails on cover points that no
+       test reaches (see Failing tests).
    * - Proofs not written or only bounded
      - The trellis RE contexts (one RE per context, final passes in order)
        have no proof. The write path (``dma_wr_bmc14``) is proved to a depth
@@ -82,26 +80,28 @@ Failing tests
        channel (6.1 times the bound) and passes at seeds 1 and 3 (worst 0.73
        of the bound), for the reason given under ``chol_accuracy``.
    * - ``mutants``
-     - Four mutants survive their tests. m04 (``<`` to ``<=`` in the
-       survivor count of ``vol_seq``) picks the least of two equal values
-       either way, and its equivalence was proved by eqy on an earlier
-       ``vol_seq``. The sequencer changed since, and the rerun of
-       ``make mutants-equivalence`` split it into 9,304 partitions and was
-       stopped after 1,030 had been proved and none had failed. m29 was
-       proved again on the current RTL. Three of the rows drawn over the new
-       RTL survive too. m34
-       (``<`` to ``<=`` in the least-of-two function of ``vol_trellis_last``)
-       changes only which of two equal keys is returned, and m51 (``<`` to
-       ``<=`` in the item limit of the normalized covariance in
-       ``vol_ingest_whiten``) adds a write of a zero operand to an item that
-       does not exist. Both look equivalent by reading, and their equivalence
-       proofs had not finished when this list was written. m32 (``&&`` to
-       ``||`` in the buffer load of the trellis driver's stage B) reloads the
-       step buffers in idle cycles, which the next valid pass, always the
-       first of its step, overwrites. No test sees it, and no proof was
-       attempted. The two waivers that the rules allow are taken by m10 and
-       m19. m37 does not build and m11's line is gone, so both rows left the
-       table.
+     - Four mutants survive their tests, and by reading none of them can
+       change an output. m04 (``<`` to ``<=`` in the survivor count of
+       ``vol_seq``) gives the same value in both branches when they are
+       equal. Its eqy proof (``make mutants-equivalence``, SAT induction per
+       partition) passed in 7 minutes on the sequencer before the clean-up
+       of this version. On the current one, where the pending-group queue is
+       a ``vol_dma_fifo`` and the job-end entries are reset, it was stopped
+       after 28 minutes with 1,957 of 3,520 partitions proved and none
+       failed. m32 (``&&`` to ``||`` in the buffer load of the trellis
+       driver's stage B) also loads the step buffers in idle cycles, but they
+       are read only in the cycle after a valid first pass, which loads them
+       in both versions. m34 (``<`` to ``<=`` in the least-of-two function of
+       ``vol_trellis_last``) returns one of two equal keys, and the key is
+       all that the function returns. m51 (``<`` to ``<=`` in the item limit
+       of the normalized covariance in ``vol_ingest_whiten``) reaches item
+       10, which is neither a diagonal nor an off-diagonal entry, so nothing
+       is stored. Their eqy runs at 256 lanes did not finish on a loaded
+       machine (m34 one partition with abc pdr after 27 minutes, m32 stopped
+       on the memories of the RAM wrappers, m51 about 5 minutes for each of
+       about 70 partitions). m29 and m23 are proved and m10 and m19 hold the
+       two waivers. m37 does not build and m11's line is gone, so both rows
+       left the table.
 
 Missed targets
 --------------
