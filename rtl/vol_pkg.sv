@@ -605,6 +605,34 @@ package vol_pkg;
     logic [MaxSym-1:0][ExpW-1:0] exp_sym;
   } vol_grp_const_t;
 
+  // Read of one chbuf entry by a detection unit, one per RE and port. The
+  // flags copy the RE token, so that the buffer frees an entry after its last
+  // read and a half after the last read of its group.
+  typedef struct packed {
+    logic half;
+    logic [EstIdxW-1:0] est;
+    logic last_sym;
+    logic last_group;
+  } vol_chb_rd_t;
+
+  // Cycles from an accepted chbuf read to its response
+  localparam int unsigned ChbReadLatency = 2;
+
+  // Response of the matched-filter port: the scaled channel
+  typedef struct packed {
+    logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs;
+    logic signed [N0ExpW-1:0] n0_e;
+  } vol_chb_hs_t;
+
+  // Response of the factor ports: every ordering's factor, the pivots and
+  // the group constants
+  typedef struct packed {
+    vol_factor_t [MaxOrders-1:0] fac;
+    logic [MaxLayers-1:0][PivotW-1:0] pivot;
+    logic [MaxLayers-1:0] erase;
+    vol_grp_const_t gconst;
+  } vol_chb_fac_t;
+
   // Estimate write into chbuf, chol to chbuf
   typedef struct packed {
     logic half;
@@ -643,6 +671,13 @@ package vol_pkg;
     logic poisoned;
     logic [MaxAnt-1:0][1:0][WhitenW-1:0] y;  // aligned to the channel exponent, whitened
   } vol_re_t;
+
+  // RE fields that travel past the matched filter
+  typedef struct packed {
+    vol_re_tok_t tok;
+    logic clip;
+    logic poisoned;
+  } vol_re_hdr_t;
 
   // RE with its chbuf entry and group constants
   typedef struct packed {
