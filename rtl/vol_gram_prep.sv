@@ -106,13 +106,6 @@ module vol_gram_prep
       3'd0
   };
 
-  typedef enum logic [1:0] {
-    GrpIdle,
-    GrpMcq,
-    GrpLoad,
-    GrpOpen
-  } grp_state_e;
-
   typedef logic signed [HsW-1:0] hs_part_t;
   typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_arr_t;
 
@@ -158,51 +151,83 @@ module vol_gram_prep
   // Group header
   // ---------------------------------------------------------------------------
 
-  grp_state_e grp_state_q;
-  logic [N0MantW-1:0] grp_m_q;
+  // The next group's header is taken and its loading formed while the current
+  // group's estimates still arrive, so a group switch costs no estimate slot
+  logic next_valid_q;
+  logic [1:0] next_stage_q;
+  logic [N0MantW-1:0] next_m_q;
+  logic signed [N0ExpW-1:0] next_e_q;
+  vol_mod_e next_mod_q;
+  logic [2:0] next_nt_q;
+  logic [2:0] next_nr_q;
+  logic next_half_q;
+  logic [Mcq2W-1:0] next_mcq2_q;
+  logic [GW-1:0] next_load_q;
+  logic cur_open_q;
+  logic cur_half_q;
   logic signed [N0ExpW-1:0] grp_e_q;
   vol_mod_e grp_mod_q;
   logic [2:0] grp_nt_q;
   logic [2:0] grp_nr_q;
-  logic [Mcq2W-1:0] grp_mcq2_q;
   logic [GW-1:0] grp_load_q;
   logic hdr_out_valid_q;
   vol_grp_hdr_t hdr_out_q;
   logic hdr_fire;
   logic est_fire;
+  logic promote;
 
-  assign hdr_ready_o = (grp_state_q == GrpIdle) && !hdr_out_valid_q;
+  assign hdr_ready_o = !next_valid_q && !hdr_out_valid_q;
   assign hdr_fire = hdr_valid_i && hdr_ready_o;
+  assign promote = next_valid_q && next_stage_q[1] && (!cur_open_q || (est_fire && est_i.last));
 
-  // Step through the group set-up
+  // Track the next group and open it after the last estimate of the current one
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grp_state_q <= GrpIdle;
+      next_valid_q <= 1'b0;
+      next_stage_q <= '0;
+      cur_open_q   <= 1'b0;
     end else begin
-      unique case (grp_state_q)
-        GrpIdle: if (hdr_fire) grp_state_q <= GrpMcq;
-        GrpMcq:  grp_state_q <= GrpLoad;
-        GrpLoad: grp_state_q <= GrpOpen;
-        GrpOpen: if (est_fire && est_i.last) grp_state_q <= GrpIdle;
-        default: grp_state_q <= GrpIdle;
-      endcase
+      if (hdr_fire) begin
+        next_valid_q <= 1'b1;
+      end else if (promote) begin
+        next_valid_q <= 1'b0;
+      end
+      next_stage_q <= hdr_fire ? 2'b00 : {next_stage_q[0], next_valid_q};
+      if (promote) begin
+        cur_open_q <= 1'b1;
+      end else if (est_fire && est_i.last) begin
+        cur_open_q <= 1'b0;
+      end
     end
   end
 
-  // Capture the group fields
+  // Capture the next group and form its loading
   always_ff @(posedge clk_i) begin
     if (hdr_fire) begin
-      grp_m_q   <= hdr_i.n0_m;
-      grp_e_q   <= hdr_i.n0_e;
-      grp_mod_q <= hdr_i.job.modulation;
-      grp_nt_q  <= hdr_i.job.nt;
-      grp_nr_q  <= hdr_i.job.nr;
+      next_m_q    <= hdr_i.n0_m;
+      next_e_q    <= hdr_i.n0_e;
+      next_mod_q  <= hdr_i.job.modulation;
+      next_nt_q   <= hdr_i.job.nt;
+      next_nr_q   <= hdr_i.job.nr;
+      next_half_q <= hdr_i.half;
     end
-    if (grp_state_q == GrpMcq) begin
-      grp_mcq2_q <= Mcq2W'((32'(grp_m_q) * 32'(Cq2Table[grp_mod_q]) + 32'(1 << 13)) >> 14);
+    if (next_valid_q && !next_stage_q[0]) begin
+      next_mcq2_q <= Mcq2W'((32'(next_m_q) * 32'(Cq2Table[next_mod_q]) + 32'(1 << 13)) >> 14);
     end
-    if (grp_state_q == GrpLoad) begin
-      grp_load_q <= GW'(Mcq2W'(grp_mcq2_q + Mcq2W'(32)) >> 6);
+    if (next_stage_q[0] && !next_stage_q[1]) begin
+      next_load_q <= GW'(Mcq2W'(next_mcq2_q + Mcq2W'(32)) >> 6);
+    end
+  end
+
+  // Move the next group into the open one
+  always_ff @(posedge clk_i) begin
+    if (promote) begin
+      grp_e_q    <= next_e_q;
+      grp_mod_q  <= next_mod_q;
+      grp_nt_q   <= next_nt_q;
+      grp_nr_q   <= next_nr_q;
+      grp_load_q <= next_load_q;
+      cur_half_q <= next_half_q;
     end
   end
 
@@ -246,7 +271,7 @@ module vol_gram_prep
   logic [OutPtrW:0] used_q;
   logic out_fire;
 
-  assign est_ready_o = (grp_state_q == GrpOpen) && (!slot_busy_q || cyc_q == slot_len_q - 1) &&
+  assign est_ready_o = cur_open_q && (!slot_busy_q || cyc_q == slot_len_q - 1) &&
                        (used_q < (OutPtrW + 1)'(OutDepth));
   assign est_fire = est_valid_i && est_ready_o;
 
@@ -653,7 +678,7 @@ module vol_gram_prep
   else $error("vol_gram_prep: Gram sum below its bound");
 
   // Estimates carry the half of their header
-  assert property (@(posedge clk_i) disable iff (!rst_ni) est_fire |-> est_i.half == hdr_out_q.half)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_fire |-> est_i.half == cur_half_q)
   else $error("vol_gram_prep: estimate of another half");
 `endif
 
