@@ -172,6 +172,8 @@ module tb_chol;
   longint first_wr_cycle;
   longint last_wr_cycle;
   longint first_est_cycle;
+  longint hdr_taken_cycle[$];
+  longint last_est_cycle[$];
   int wr_count;
 
   function automatic int off_index(int k, int l);
@@ -324,18 +326,12 @@ module tb_chol;
   logic half_next;
   int   jseq_next;
 
-  // Send one group and queue its expected results
-  task automatic run_group(input int nt, input int nr, input vol_mode_e mode,
-                           input vol_mod_e modulation, input int n_est, input int cls_fixed,
-                           input int gap_pct);
-    vol_grp_hdr_t h;
-    vol_gram_t g_exp;
-    vol_chb_wr_t w_exp;
+  // Draw the header of one group and queue its expected constants
+  function automatic vol_grp_hdr_t make_header(input int nt, input int nr, input vol_mode_e mode,
+                                               input vol_mod_e modulation, input int n_est,
+                                               input int cls_fixed);
+    vol_grp_hdr_t   h;
     vol_chb_const_t c_exp;
-    floor_t f_exp;
-    vol_est_raw_t raw;
-    int h_re[MaxAnt][MaxLayers];
-    int h_im[MaxAnt][MaxLayers];
 
     h = '0;
     h.job.jseq = JobSeqW'(jseq_next);
@@ -368,16 +364,36 @@ module tb_chol;
     c_exp.gconst.exp_ch = h.exp_ch;
     c_exp.gconst.exp_sym = h.exp_sym;
     exp_const_q.push_back(c_exp);
+    return h;
+  endfunction
 
-    // Header, driven at the falling edge and taken at the next rising edge
+  // Drive a header at the falling edge, to be taken at a later rising edge
+  task automatic send_header(input vol_grp_hdr_t h);
     @(negedge clk);
     hdr = h;
     hdr_valid = 1'b1;
     while (!hdr_ready) @(negedge clk);
+    hdr_taken_cycle.push_back(cycle);
     @(negedge clk);
     hdr_valid = 1'b0;
+  endtask
 
-    // Estimates
+  // Send the estimates of one group and queue their expected results
+  task automatic send_estimates(input vol_grp_hdr_t h, input int cls_fixed, input int gap_pct);
+    vol_gram_t g_exp;
+    vol_chb_wr_t w_exp;
+    floor_t f_exp;
+    vol_est_raw_t raw;
+    int nt;
+    int nr;
+    int n_est;
+    int h_re[MaxAnt][MaxLayers];
+    int h_im[MaxAnt][MaxLayers];
+
+    nt = int'(h.job.nt);
+    nr = int'(h.job.nr);
+    n_est = int'(h.n_est);
+    tbc_group(int'(h.n0_m), int'($signed(h.n0_e)), int'(h.job.modulation), int'(h.job.llr_scale));
     for (int index = 0; index < n_est; index++) begin
       int cls;
       cls = (cls_fixed >= 0) ? cls_fixed : rand_range(0, NumClasses - 1);
@@ -390,7 +406,7 @@ module tb_chol;
           tbc_h(r, l, h_re[r][l], h_im[r][l]);
         end
       end
-      void'(tbc_estimate(nt, nr, int'(mode), int'(modulation), int'(h.pivot_floor)));
+      void'(tbc_estimate(nt, nr, int'(h.job.mode), int'(h.job.modulation), int'(h.pivot_floor)));
       expect_estimate(h, index, index == n_est - 1, g_exp, w_exp, f_exp);
       exp_gram_q.push_back(g_exp);
       exp_wr_q.push_back(w_exp);
@@ -404,9 +420,20 @@ module tb_chol;
       est_valid = 1'b1;
       while (!est_ready) @(negedge clk);
       if (first_est_cycle < 0) first_est_cycle = cycle;
+      if (index == n_est - 1) last_est_cycle.push_back(cycle);
       @(negedge clk);
       est_valid = 1'b0;
     end
+  endtask
+
+  // Send one group, its header ahead of its estimates
+  task automatic run_group(input int nt, input int nr, input vol_mode_e mode,
+                           input vol_mod_e modulation, input int n_est, input int cls_fixed,
+                           input int gap_pct);
+    vol_grp_hdr_t h;
+    h = make_header(nt, nr, mode, modulation, n_est, cls_fixed);
+    send_header(h);
+    send_estimates(h, cls_fixed, gap_pct);
   endtask
 
   task automatic wait_drained();
@@ -708,6 +735,53 @@ module tb_chol;
     end
   endtask
 
+  // Send groups back to back with every header offered as soon as the unit takes it, as
+  // ingest does, and check that no group switch costs an estimate slot
+  task automatic measure_switch(input int nt, input vol_mode_e mode, input int n_est,
+                                input int count, input int budget);
+    vol_grp_hdr_t headers[$];
+    longint span;
+    longint limit;
+    ready_pct = 100;
+    first_wr_cycle = -1;
+    first_est_cycle = -1;
+    hdr_taken_cycle.delete();
+    last_est_cycle.delete();
+    for (int group = 0; group < count; group++) begin
+      headers.push_back(make_header(nt, 4, mode, Mod256Qam, n_est, -1));
+    end
+    fork
+      foreach (headers[group]) send_header(headers[group]);
+      foreach (headers[group]) send_estimates(headers[group], -1, 0);
+    join
+    wait_drained();
+    span  = last_wr_cycle - first_wr_cycle;
+    limit = longint'((count * n_est - 1) * budget);
+    $display(
+        "tb_chol: group switches NT %0d: %0d groups of %0d entries in %0d cycles (budget %0d per estimate)",
+        nt, count, n_est, span + longint'(budget), budget);
+    if (span > limit) begin
+      $display("tb_chol: error: NT %0d entries of %0d groups span %0d cycles, more than %0d", nt,
+               count, span, limit);
+      failed++;
+    end else begin
+      passed++;
+    end
+
+    // Take each header while the group before it still takes estimates, because ingest sends
+    // it that early and its estimates follow within the whitening latency
+    for (int group = 1; group < count; group++) begin
+      if (hdr_taken_cycle[group] >= last_est_cycle[group-1]) begin
+        $display(
+            "tb_chol: error: NT %0d header %0d taken at cycle %0d, after the last estimate of the group before it at %0d",
+            nt, group, hdr_taken_cycle[group], last_est_cycle[group-1]);
+        failed++;
+      end else begin
+        passed++;
+      end
+    end
+  endtask
+
   initial begin
     string dump_name;
     int groups;
@@ -774,6 +848,12 @@ module tb_chol;
       end
     end
     wait_drained();
+
+    // Group switches at the estimate rate
+    measure_switch(2, ModeExact, 12, 4, 4);
+    measure_switch(1, ModeExact, 12, 4, 4);
+    measure_switch(3, ModeTrellis, 12, 3, 12);
+    measure_switch(4, ModeTrellis, 12, 3, 12);
 
     if (dump_fd != 0) $fclose(dump_fd);
     $display("tb_chol: %0d passed, %0d failed", passed, failed);
