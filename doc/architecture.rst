@@ -313,12 +313,52 @@ contexts that ``vol_ingest`` holds before their first token to three.
 Prep and detect time per shape
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Detection of group ``g`` takes ``Det_g = n_g * NSYM * L`` cycles. Prep
-delivers the first entry of a group ``T_first = T_mem + T_prep`` cycles after
-its channel read and one entry every ``c`` cycles after that, where ``T_mem``
-is the read latency of the group's channel records and ``T_prep`` the latency
-of the prep path. The prep path is sized for ``T_prep + 48c`` of at most 192
-cycles at ``NT`` of 1 or 2, and for ``c = 12`` at ``NT`` of 3 and 4.
+Detection of group ``g`` takes ``Det_g = n_g * NSYM * L`` cycles. Prep takes
+one estimate every ``c`` cycles, where ``c`` is 4 at ``NT`` of 1 or 2 and 12
+at ``NT`` of 3 and 4. The whitening of a channel estimate takes ``2 NT``
+cycles, the Gram unit holds each estimate for ``c`` cycles, and the factor
+ring runs 1, 4, 8 or 12 pivot steps per estimate at ``NT`` of 1 to 4, one step
+per cycle. Prep delivers the first entry of a group ``T_first = T_mem +
+T_prep`` cycles after its channel read and one entry every ``c`` cycles after
+that, where ``T_mem`` is the read latency of the group's channel records and
+``T_prep`` the latency of the prep path.
+
+A group's prep takes ``n_est * c`` cycles. With one estimate per subcarrier
+and ``NSYM = 1`` this equals its detection time in exact mode at ``NT`` of 2
+and in trellis mode with ``L = 12`` at ``NT`` of 3 and 4. Prep then has no
+rate margin, and a stream of such jobs runs at the prep rate. The schedule
+therefore keeps the estimate stream free of gaps at group and job switches,
+and everything that a new group needs travels beside the estimates of the
+group before it:
+
+* ``vol_ingest`` forms the whitening matrix of a group two groups ahead (see
+  below), and it sends the group's header in the cycle after the last
+  channel estimate of the group before it has entered the whitening, as soon
+  as the group's first channel record is in.
+* ``vol_gram`` holds one header beside the open group and forms its loading
+  in the two cycles after it takes the header. It opens the new group with
+  the last estimate of the open one. A header must arrive at least three
+  cycles ahead of the group's first estimate, which the whitening latency of
+  the estimates (at least 8 cycles) covers.
+* ``vol_chol`` holds one header beside the open group in the same way, forms
+  the group constants while the estimates of the open group enter the ring,
+  and opens the new group with the last Gram record of the open one. Its
+  constants go to ``vol_chbuf`` at the release of the older group of the
+  half, which happens long before the group's first factor write.
+
+Note that the factor ring does not absorb a gap in the Gram stream. A late
+estimate waits for the next context slot that retires, so a gap of a single
+cycle costs ``c`` cycles of prep. Any new work between two groups must
+therefore overlap the estimates of the first one, as above.
+
+The alternative was to raise the prep rate to one estimate every 3 cycles at
+``NT`` of 1 or 2 and every 11 at ``NT`` of 3 and 4. That needs a third
+whitening lane for channel estimates, shorter Gram slots and a second pivot
+pipeline in the ring for the last step of every ordering, with an inverse
+square root of its own (207 um² alone). The gap-free schedule adds 29 um² to
+``vol_gram`` (20,896 to 20,926 um²) and leaves ``vol_ingest`` and
+``vol_chol`` as they are, so it was chosen. The areas are at the slow corner,
+from ``make synth-units`` with ``SYNTH_UNITS`` set to the unit.
 
 The whitening matrix takes 61, 78 or 96 cycles at ``NR`` of 2, 3 or 4 after
 the group record arrives. Because the record is read with the prep command,
@@ -369,6 +409,25 @@ The last row is the one case the two halves cannot hide, because two groups
 of 12 REs last less than one prep latency. Such a stream settles at one group
 every ``T_first / 2`` cycles, about 95 cycles for 12 REs. A change of mode,
 ``NT`` or modulation between jobs costs no drain in ``vol_seq``.
+
+Where prep has no rate margin, the REs of a group wait a few cycles at
+``vol_chbuf`` for their entries, so detection follows prep, and any delay of
+the estimate stream shows in the output. The write of entry ``e`` of ``z``
+comes about ``n_a * L + Det_b`` cycles after the last read of entry ``e`` by
+``a``, 240 cycles for a stream of ``NSC = 60``, so a later last read of an
+entry delays no write of these streams. A later release of a half is
+different. The channel read of ``z`` also waits for the release of the group
+before ``a`` in the same half, which today comes shortly after its last
+token and ahead of the first token of ``a``. A release that comes after that
+token delays the channel read of ``z``, and once the delay exceeds the time
+by which the channel records of ``z`` reach ``vol_ingest`` ahead of its
+header, it delays prep cycle for cycle. The tightest stream is ``NSC = 60``
+at one estimate per subcarrier, where a group of 48 follows a group of 12.
+
+Where ``n_est * c`` is below ``Det_g``, prep runs ahead of detection, and a
+held write delays prep but not detection. In linear mode at ``NT`` of 3 and 4
+the slot is 4 cycles and prep takes 12 cycles per estimate, so a stream at
+one estimate per subcarrier and ``NSYM = 1`` runs at the prep rate.
 
 Job end
 ~~~~~~~
