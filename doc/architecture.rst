@@ -338,8 +338,8 @@ group before it:
 * ``vol_gram`` holds one header beside the open group and forms its loading
   in the two cycles after it takes the header. It opens the new group with
   the last estimate of the open one. A header must arrive at least three
-  cycles ahead of the group's first estimate, which the whitening latency of
-  the estimates (at least 8 cycles) covers.
+  cycles ahead of the group's first estimate, which the whitening pipeline
+  of the estimates covers.
 * ``vol_chol`` holds one header beside the open group in the same way, forms
   the group constants while the estimates of the open group enter the ring,
   and opens the new group with the last Gram record of the open one. Its
@@ -418,11 +418,12 @@ comes about ``n_a * L + Det_b`` cycles after the last read of entry ``e`` by
 entry delays no write of these streams. A later release of a half is
 different. The channel read of ``z`` also waits for the release of the group
 before ``a`` in the same half, which today comes shortly after its last
-token and ahead of the first token of ``a``. A release that comes after that
-token delays the channel read of ``z``, and once the delay exceeds the time
-by which the channel records of ``z`` reach ``vol_ingest`` ahead of its
-header, it delays prep cycle for cycle. The tightest stream is ``NSC = 60``
-at one estimate per subcarrier, where a group of 48 follows a group of 12.
+token and ahead of the first token of ``a``. A release that comes ``δ``
+cycles after the first token of the last symbol of ``a`` delays the channel
+read of ``z`` by ``δ``, and the wait becomes
+``W = max(0, T_first + δ - n_a * L - Det_b)`` at any prep rate. The tightest
+stream with a target is ``NSC = 60`` at ``NSYM = 1``, where a group of 48
+follows a group of 12.
 
 Where ``n_est * c`` is below ``Det_g``, prep runs ahead of detection, and a
 held write delays prep but not detection. In linear mode at ``NT`` of 3 and 4
