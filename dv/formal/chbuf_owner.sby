@@ -1,5 +1,6 @@
-# Entry ownership of vol_chbuf with four estimates a group and the RAM left as
-# a black box, by induction. Run from the repository root.
+# Entry ownership of vol_chbuf on its three read ports, with four estimates a
+# group and the RAM left as a black box, by induction. Run from the repository
+# root.
 
 [options]
 mode prove

@@ -9,9 +9,12 @@ module vol_chbuf_harness
     input vol_chb_wr_t wr_i,
     input logic const_valid_i,
     input vol_chb_const_t const_i,
-    input logic re_valid_i,
-    input vol_re_t re_i,
-    input logic re_ready_i
+    input logic hs_rd_valid_i,
+    input vol_chb_rd_t hs_rd_i,
+    input logic mf_rd_valid_i,
+    input vol_chb_rd_t mf_rd_i,
+    input logic llr_rd_valid_i,
+    input vol_chb_rd_t llr_rd_i
 );
 
   // Hold four estimates a group
@@ -26,9 +29,15 @@ module vol_chbuf_harness
 
   logic wr_ready;
   logic const_ready;
-  logic re_ready;
-  logic re_valid;
-  vol_re_est_t re;
+  logic hs_rd_ready;
+  logic hs_rsp_valid;
+  vol_chb_hs_t hs_rsp;
+  logic mf_rd_ready;
+  logic mf_rsp_valid;
+  vol_chb_fac_t mf_rsp;
+  logic llr_rd_ready;
+  logic llr_rsp_valid;
+  vol_chb_fac_t llr_rsp;
   logic release_valid;
   logic release_half;
 
@@ -43,12 +52,21 @@ module vol_chbuf_harness
       .const_valid_i  (const_valid_i),
       .const_ready_o  (const_ready),
       .const_i        (const_i),
-      .re_valid_i     (re_valid_i),
-      .re_ready_o     (re_ready),
-      .re_i           (re_i),
-      .re_valid_o     (re_valid),
-      .re_ready_i     (re_ready_i),
-      .re_o           (re),
+      .hs_rd_valid_i  (hs_rd_valid_i),
+      .hs_rd_ready_o  (hs_rd_ready),
+      .hs_rd_i        (hs_rd_i),
+      .hs_rsp_valid_o (hs_rsp_valid),
+      .hs_rsp_o       (hs_rsp),
+      .mf_rd_valid_i  (mf_rd_valid_i),
+      .mf_rd_ready_o  (mf_rd_ready),
+      .mf_rd_i        (mf_rd_i),
+      .mf_rsp_valid_o (mf_rsp_valid),
+      .mf_rsp_o       (mf_rsp),
+      .llr_rd_valid_i (llr_rd_valid_i),
+      .llr_rd_ready_o (llr_rd_ready),
+      .llr_rd_i       (llr_rd_i),
+      .llr_rsp_valid_o(llr_rsp_valid),
+      .llr_rsp_o      (llr_rsp),
       .release_valid_o(release_valid),
       .release_half_o (release_half)
   );

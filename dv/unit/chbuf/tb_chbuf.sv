@@ -33,9 +33,9 @@ module tb_chbuf;
   int token_pct;
   int const_pct;
   int wr_pct;
-  int re_pct;
-  int out_pct;
+  int rd_pct[3];
   int token_cap;
+  int lead_cap;
 
   // Group shapes of the next run
   int fixed_sc;
@@ -64,12 +64,15 @@ module tb_chbuf;
   logic const_valid;
   logic const_ready;
   vol_chb_const_t gconst;
-  logic re_valid;
-  logic re_ready;
-  vol_re_t re;
-  logic out_valid;
-  logic out_ready;
-  vol_re_est_t out;
+  logic [2:0] rd_valid;
+  logic [2:0] rd_ready;
+  vol_chb_rd_t rd[3];
+  logic hs_rsp_valid;
+  vol_chb_hs_t hs_rsp;
+  logic mf_rsp_valid;
+  vol_chb_fac_t mf_rsp;
+  logic llr_rsp_valid;
+  vol_chb_fac_t llr_rsp;
   logic release_valid;
   logic release_half;
 
@@ -84,12 +87,21 @@ module tb_chbuf;
       .const_valid_i  (const_valid),
       .const_ready_o  (const_ready),
       .const_i        (gconst),
-      .re_valid_i     (re_valid),
-      .re_ready_o     (re_ready),
-      .re_i           (re),
-      .re_valid_o     (out_valid),
-      .re_ready_i     (out_ready),
-      .re_o           (out),
+      .hs_rd_valid_i  (rd_valid[0]),
+      .hs_rd_ready_o  (rd_ready[0]),
+      .hs_rd_i        (rd[0]),
+      .hs_rsp_valid_o (hs_rsp_valid),
+      .hs_rsp_o       (hs_rsp),
+      .mf_rd_valid_i  (rd_valid[1]),
+      .mf_rd_ready_o  (rd_ready[1]),
+      .mf_rd_i        (rd[1]),
+      .mf_rsp_valid_o (mf_rsp_valid),
+      .mf_rsp_o       (mf_rsp),
+      .llr_rd_valid_i (rd_valid[2]),
+      .llr_rd_ready_o (rd_ready[2]),
+      .llr_rd_i       (rd[2]),
+      .llr_rsp_valid_o(llr_rsp_valid),
+      .llr_rsp_o      (llr_rsp),
       .release_valid_o(release_valid),
       .release_half_o (release_half)
   );
@@ -159,7 +171,9 @@ module tb_chbuf;
     int group;
   } token_t;
 
+  // Every token issued, read by each port in turn
   token_t token_q[$];
+  int next_rd[3];
 
   function automatic bit half_free(int h);
     int load;
@@ -198,7 +212,9 @@ module tb_chbuf;
     if (running) begin
       // Issue the next token
       opens_last = 1'b0;
-      if (tok_group < next_commit && token_q.size() < token_cap && chance(token_pct)) begin
+      if (tok_group < next_commit && token_q.size() - next_rd[2] < token_cap && chance(
+              token_pct
+          )) begin
         token_q.push_back(make_token(tok_group, tok_sym, tok_sc));
         tokens_issued++;
         opens_last = (tok_sc == 0) && (tok_sym == groups[tok_group].nsym - 1);
@@ -284,81 +300,150 @@ module tb_chbuf;
     if (rst_n && wr_valid && wr_ready && committed[wr.half] - released[wr.half] == 2) begin
       overlap_writes <= overlap_writes + 1;
     end
-    if (rst_n && wr_valid && !wr_ready && !(re_valid && re_ready)) begin
+    if (rst_n && wr_valid && !wr_ready) begin
       held_cycles <= held_cycles + 1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // RE driver, output sink and scoreboard
+  // Port drivers and scoreboard
   // ---------------------------------------------------------------------------
 
-  bit re_fire_q;
-  token_t expect_q[$];
+  typedef struct {
+    int group;
+    int est;
+    int due;
+  } read_t;
+
+  read_t expect_q[3][$];
   int release_q[$];
+  bit [2:0] rd_fire_q;
   int checked;
+  int reads[3];
+  int lead_reads;
   int first_read_cycle;
   int last_read_cycle;
 
+  function automatic vol_chb_rd_t request_of(token_t t);
+    vol_chb_rd_t r;
+    r.half = t.re.tok.half;
+    r.est = t.re.tok.est;
+    r.last_sym = t.re.tok.last_sym;
+    r.last_group = t.re.tok.last_group;
+    return r;
+  endfunction
+
+  // Let a port request the next token once the port in front has read it,
+  // and keep the first port within the lead of the last one
+  function automatic bit may_request(int p);
+    if (next_rd[p] >= token_q.size()) begin
+      return 1'b0;
+    end
+    if (p > 0 && next_rd[p] >= next_rd[p-1]) begin
+      return 1'b0;
+    end
+    return (p > 0) || (next_rd[0] - next_rd[2] < lead_cap);
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
-      re_valid  = 1'b0;
-      out_ready = 1'b0;
+      rd_valid = '0;
     end else if (running) begin
-      if (re_valid && re_fire_q) begin
-        re_valid = 1'b0;
-        void'(token_q.pop_front());
+      for (int p = 0; p < 3; p++) begin
+        if (rd_valid[p] && rd_fire_q[p]) begin
+          rd_valid[p] = 1'b0;
+          next_rd[p]++;
+        end
+        if (!rd_valid[p] && may_request(p) && chance(rd_pct[p])) begin
+          rd[p] = request_of(token_q[next_rd[p]]);
+          rd_valid[p] = 1'b1;
+        end
       end
-      if (!re_valid && token_q.size() != 0 && chance(re_pct)) begin
-        re = token_q[0].re;
-        re_valid = 1'b1;
-      end
-      out_ready = chance(out_pct);
     end
   end
 
+  // Compare a response with the entry and constants of its group
+  task automatic check_hs(read_t r);
+    vol_est_t entry;
+    vol_grp_const_t gc;
+    entry = entry_of(r.group, r.est);
+    gc = const_of(r.group);
+    if (hs_rsp.hs !== entry.hs || hs_rsp.n0_e !== gc.n0_e) begin
+      fail($sformatf("port 0 read of group %0d est %0d returned other data", r.group, r.est));
+    end
+  endtask
+
+  task automatic check_fac(int p, vol_chb_fac_t rsp, read_t r);
+    vol_est_t entry;
+    entry = entry_of(r.group, r.est);
+    if (rsp.gconst !== const_of(r.group)) begin
+      fail($sformatf(
+           "port %0d read of group %0d est %0d has constants of group %0d",
+           p,
+           r.group,
+           r.est,
+           rsp.gconst[31:16]
+           ));
+    end
+    if (rsp.fac !== entry.fac || rsp.pivot !== entry.pivot || rsp.erase !== entry.erase) begin
+      fail($sformatf("port %0d read of group %0d est %0d returned other factors", p, r.group, r.est
+           ));
+    end
+  endtask
+
   always @(posedge clk) begin
-    re_fire_q <= re_valid && re_ready;
-    if (rst_n && re_valid && re_ready) begin
-      expect_q.push_back(token_q[0]);
-      if (re.tok.last_group) begin
-        release_q.push_back(int'(re.tok.half));
+    logic [2:0] rsp_valid;
+    rd_fire_q <= rd_valid & rd_ready;
+    rsp_valid = {llr_rsp_valid, mf_rsp_valid, hs_rsp_valid};
+
+    // Record each accepted read with the cycle of its response
+    for (int p = 0; p < 3; p++) begin
+      if (rst_n && rd_valid[p] && rd_ready[p]) begin
+        token_t t;
+        read_t  r;
+        t = token_q[next_rd[p]];
+        r.group = t.group;
+        r.est = int'(t.re.tok.est);
+        r.due = int'(cycle) + ChbReadLatency;
+        expect_q[p].push_back(r);
+        reads[p] <= reads[p] + 1;
+        if (p == 0 && next_rd[2] < token_q.size() && t.group != token_q[next_rd[2]].group &&
+            t.re.tok.half == token_q[next_rd[2]].re.tok.half) begin
+          lead_reads <= lead_reads + 1;
+        end
+        if (p == 2) begin
+          if (t.re.tok.last_group) begin
+            release_q.push_back(int'(t.re.tok.half));
+          end
+          if (first_read_cycle < 0) begin
+            first_read_cycle <= int'(cycle);
+          end
+          last_read_cycle <= int'(cycle);
+        end
       end
-      if (first_read_cycle < 0) begin
-        first_read_cycle <= int'(cycle);
-      end
-      last_read_cycle <= int'(cycle);
     end
 
-    // Check each RE against the entry of its own group
-    if (rst_n && out_valid && out_ready) begin
-      if (expect_q.size() == 0) begin
-        fail("RE out with none expected");
-      end else begin
-        token_t t;
-        t = expect_q.pop_front();
-        if (out.re !== t.re) begin
-          fail($sformatf("RE %0d of group %0d out of order", t.re.tok.re_idx, t.group));
+    // Check every response at exactly the read latency
+    for (int p = 0; p < 3; p++) begin
+      if (rst_n && expect_q[p].size() != 0 && expect_q[p][0].due == int'(cycle) && !rsp_valid[p]) begin
+        fail($sformatf("port %0d response missing", p));
+        void'(expect_q[p].pop_front());
+      end
+      if (rst_n && rsp_valid[p]) begin
+        if (expect_q[p].size() == 0 || expect_q[p][0].due != int'(cycle)) begin
+          fail($sformatf("port %0d response with no read due", p));
+        end else begin
+          read_t r;
+          r = expect_q[p].pop_front();
+          if (p == 0) begin
+            check_hs(r);
+          end else begin
+            check_fac(p, (p == 1) ? mf_rsp : llr_rsp, r);
+          end
+          if (p == 2) begin
+            checked <= checked + 1;
+          end
         end
-        if (out.gconst !== const_of(t.group)) begin
-          fail($sformatf(
-               "RE %0d of group %0d has constants of group %0d",
-               t.re.tok.re_idx,
-               t.group,
-               out.gconst[31:16]
-               ));
-        end
-        if (out.entry !== entry_of(t.group, int'(t.re.tok.est))) begin
-          fail($sformatf(
-               "RE %0d of group %0d est %0d has entry of group %0d est %0d",
-               t.re.tok.re_idx,
-               t.group,
-               t.re.tok.est,
-               out.entry[31:16],
-               out.entry[15:0]
-               ));
-        end
-        checked <= checked + 1;
       end
     end
 
@@ -386,11 +471,11 @@ module tb_chbuf;
     rst_n = 1'b0;
     wr_valid = 1'b0;
     const_valid = 1'b0;
-    re_valid = 1'b0;
-    out_ready = 1'b0;
+    rd_valid = '0;
     wr = '0;
     gconst = '0;
-    re = '0;
+    rd = '{default: '0};
+    next_rd = '{0, 0, 0};
     next_commit = 0;
     committed = '{0, 0};
     released = '{0, 0};
@@ -403,10 +488,14 @@ module tb_chbuf;
     wr_group = 0;
     wr_est = 0;
     token_q.delete();
-    expect_q.delete();
+    for (int p = 0; p < 3; p++) begin
+      expect_q[p].delete();
+    end
     release_q.delete();
     repeat (3) @(posedge clk);
     checked = 0;
+    reads = '{0, 0, 0};
+    lead_reads = 0;
     overlap_writes = 0;
     held_cycles = 0;
     first_read_cycle = -1;
@@ -447,14 +536,20 @@ module tb_chbuf;
            wr_est
            ));
     end
-    if (expect_q.size() != 0 || release_q.size() != 0) begin
+    if (expect_q[0].size() + expect_q[1].size() + expect_q[2].size() != 0 ||
+        release_q.size() != 0) begin
       fail("REs or releases left over");
     end
     if (released[0] + released[1] != groups.size()) begin
       fail($sformatf("%0d releases for %0d groups", released[0] + released[1], groups.size()));
     end
-    $display("[%0d] tb_chbuf: %s, %0d REs checked, %0d writes into a shared half, %0d held cycles",
-             cycle, name, checked, overlap_writes, held_cycles);
+    if (reads[0] != total || reads[1] != total || reads[2] != total) begin
+      fail($sformatf("reads per port %0d %0d %0d for %0d REs", reads[0], reads[1], reads[2], total
+           ));
+    end
+    $display(
+        "[%0d] tb_chbuf: %s, %0d REs checked on three ports, %0d writes into a shared half, %0d held writes, %0d reads of a next group by port 0",
+        cycle, name, checked, overlap_writes, held_cycles, lead_reads);
   endtask
 
   task automatic finish_test(string name, int fails_before);
@@ -467,25 +562,26 @@ module tb_chbuf;
     end
   endtask
 
-  task automatic set_knobs(int commit, int token, int cnst, int write, int read, int sink, int cap);
+  task automatic set_knobs(int commit, int token, int cnst, int write, int read, int cap, int lead);
     commit_pct = commit;
     token_pct = token;
     const_pct = cnst;
     wr_pct = write;
-    re_pct = read;
-    out_pct = sink;
+    rd_pct = '{read, read, read};
     token_cap = cap;
+    lead_cap = lead;
   endtask
 
   // Random shapes and pacing
-  task automatic test_random(string name, int count, int sink);
+  task automatic test_random(string name, int count, int last_pct, bit short_groups);
     int fails_before;
     fails_before = fails;
     reset_all();
-    fixed_sc   = 0;
-    fixed_nsym = 0;
+    fixed_sc   = short_groups ? 12 : 0;
+    fixed_nsym = short_groups ? 1 : 0;
     set_knobs($urandom_range(100, 20), $urandom_range(100, 30), $urandom_range(100, 20),
-              $urandom_range(100, 20), $urandom_range(100, 30), sink, $urandom_range(96, 4));
+              $urandom_range(100, 20), 0, $urandom_range(96, 4), $urandom_range(48, 1));
+    rd_pct = '{$urandom_range(100, 30), $urandom_range(100, 30), last_pct};
     make_groups(count);
     run_groups(name);
     finish_test(name, fails_before);
@@ -498,11 +594,15 @@ module tb_chbuf;
     reset_all();
     fixed_sc   = 12;
     fixed_nsym = 1;
-    set_knobs(100, 100, 100, 100, 100, 100, 96);
+    set_knobs(100, 100, 100, 100, 100, 96, 40);
+    rd_pct[2] = 40;
     make_groups(200);
     run_groups(name);
     if (overlap_writes == 0) begin
       fail("no write landed while the older group of its half was read");
+    end
+    if (lead_reads == 0) begin
+      fail("port 0 never read the next group of a half before port 2 finished it");
     end
     finish_test(name, fails_before);
   endtask
@@ -514,7 +614,8 @@ module tb_chbuf;
     reset_all();
     fixed_sc   = 0;
     fixed_nsym = 0;
-    set_knobs(100, 100, 30, 5, 100, 70, 96);
+    set_knobs(100, 100, 30, 5, 100, 96, 24);
+    rd_pct[2] = 70;
     make_groups(30);
     run_groups(name);
     finish_test(name, fails_before);
@@ -532,15 +633,15 @@ module tb_chbuf;
     make_groups(1);
     groups[0].density = 0;
     groups[0].n_est   = 48;
-    set_knobs(100, 0, 100, 100, 100, 100, 200);
+    set_knobs(100, 0, 100, 100, 100, 200, 200);
     total   = 48 * 3;
     running = 1'b1;
     while (wr_group == 0) @(posedge clk);
     token_pct = 100;
     run_groups(name);
     per_re = real'(last_read_cycle - first_read_cycle) / real'(total - 1);
-    $display("[%0d] tb_chbuf: %s, %0.2f cycles per RE read, limit %0d", cycle, name, per_re,
-             MaxSlotCycles);
+    $display("[%0d] tb_chbuf: %s, %0.2f cycles per RE on the last port, limit %0d", cycle, name,
+             per_re, MaxSlotCycles);
     if (per_re > real'(MaxSlotCycles)) begin
       fail($sformatf("read rate of %0.2f cycles per RE", per_re));
     end
@@ -554,11 +655,12 @@ module tb_chbuf;
     test_rate("rate");
     test_short("short groups");
     test_slow_prep("slow prep");
-    test_random("random, no backpressure", 60, 100);
-    test_random("random, backpressure", 60, 40);
-    test_random("random, heavy backpressure", 40, 10);
+    test_random("random, fast last port", 60, 100, 1'b0);
+    test_random("random, slow last port", 60, 40, 1'b0);
+    test_random("random, short groups", 150, 30, 1'b1);
+    test_random("random, very slow last port", 40, 10, 1'b0);
     for (int run = 0; run < 4; run++) begin
-      test_random($sformatf("random %0d", run), 40, $urandom_range(100, 20));
+      test_random($sformatf("random %0d", run), 40, $urandom_range(100, 20), run[0]);
     end
     $display("tb_chbuf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_chbuf: failures");
