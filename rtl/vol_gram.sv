@@ -21,10 +21,15 @@ module vol_gram
     output vol_gram_t gram_o,
     input logic re_valid_i,
     output logic re_ready_o,
-    input vol_re_est_t re_i,
+    input vol_re_t re_i,
     output logic re_valid_o,
     input logic re_ready_i,
-    output vol_re_mf_t re_o
+    output vol_re_mf_t re_o,
+    output logic chb_rd_valid_o,
+    input logic chb_rd_ready_i,
+    output vol_chb_rd_t chb_rd_o,
+    input logic chb_rsp_valid_i,
+    input vol_chb_hs_t chb_rsp_i
 );
 
   // Scale the channel and form the loaded Gram matrix
@@ -51,14 +56,19 @@ module vol_gram
   vol_gram_mf #(
       .Cfg(Cfg)
   ) u_mf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .re_valid_i(re_valid_i),
-      .re_ready_o(re_ready_o),
-      .re_i      (re_i),
-      .re_valid_o(re_valid_o),
-      .re_ready_i(re_ready_i),
-      .re_o      (re_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .re_valid_i     (re_valid_i),
+      .re_ready_o     (re_ready_o),
+      .re_i           (re_i),
+      .re_valid_o     (re_valid_o),
+      .re_ready_i     (re_ready_i),
+      .re_o           (re_o),
+      .chb_rd_valid_o (chb_rd_valid_o),
+      .chb_rd_ready_i (chb_rd_ready_i),
+      .chb_rd_o       (chb_rd_o),
+      .chb_rsp_valid_i(chb_rsp_valid_i),
+      .chb_rsp_i      (chb_rsp_i)
   );
 
 endmodule

@@ -12,10 +12,15 @@ module vol_gram_mf
     input logic rst_ni,
     input logic re_valid_i,
     output logic re_ready_o,
-    input vol_re_est_t re_i,
+    input vol_re_t re_i,
     output logic re_valid_o,
     input logic re_ready_i,
-    output vol_re_mf_t re_o
+    output vol_re_mf_t re_o,
+    output logic chb_rd_valid_o,
+    input logic chb_rd_ready_i,
+    output vol_chb_rd_t chb_rd_o,
+    input logic chb_rsp_valid_i,
+    input vol_chb_hs_t chb_rsp_i
 );
 
   localparam int unsigned Slots = 4;
@@ -56,9 +61,11 @@ module vol_gram_mf
   // RE slots
   // ---------------------------------------------------------------------------
 
-  vol_re_est_t [Slots-1:0] slot_q;
+  vol_re_t [Slots-1:0] slot_q;
+  vol_chb_hs_t [Slots-1:0] hs_q;
   b_arr_t [Slots-1:0] b_q;
   logic [Slots-1:0] full_q;
+  logic [Slots-1:0] landed_q;
   logic [Slots-1:0] issued_q;
   logic [Slots-1:0] done_q;
   logic [SlotW-1:0] wr_q;
@@ -67,14 +74,42 @@ module vol_gram_mf
   logic re_fire;
   logic out_fire;
 
-  assign re_ready_o = !full_q[wr_q];
+  // Take an RE only with its channel read
+  assign chb_rd_valid_o = re_valid_i && !full_q[wr_q];
+  assign re_ready_o = !full_q[wr_q] && chb_rd_ready_i;
   assign re_fire = re_valid_i && re_ready_o;
   assign re_valid_o = done_q[rd_q];
   assign out_fire = re_valid_o && re_ready_i;
 
+  always_comb begin
+    chb_rd_o.half = re_i.tok.half;
+    chb_rd_o.est = re_i.tok.est;
+    chb_rd_o.last_sym = re_i.tok.last_sym;
+    chb_rd_o.last_group = re_i.tok.last_group;
+  end
+
   always_ff @(posedge clk_i) begin
     if (re_fire) begin
       slot_q[wr_q] <= re_i;
+    end
+  end
+
+  // Follow each read to its response
+  logic [ChbReadLatency-1:0] pend_valid_q;
+  logic [ChbReadLatency-1:0][SlotW-1:0] pend_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= '0;
+    end else begin
+      pend_valid_q <= {pend_valid_q[ChbReadLatency-2:0], re_fire};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pend_slot_q <= {pend_slot_q[ChbReadLatency-2:0], wr_q};
+    if (chb_rsp_valid_i) begin
+      hs_q[pend_slot_q[ChbReadLatency-1]] <= chb_rsp_i;
     end
   end
 
@@ -88,15 +123,20 @@ module vol_gram_mf
   logic issue;
   logic [LayerW-1:0] layer;
   logic [LayerW-1:0] last_layer;
-  vol_re_est_t cur;
+  // The flags of the RE go out from its slot
+  // verilator lint_off UNUSEDSIGNAL
+  vol_re_t cur;
+  // verilator lint_on UNUSEDSIGNAL
+  vol_chb_hs_t cur_hs;
 
-  assign start = !eng_busy_q && full_q[cp_q] && !issued_q[cp_q];
+  assign start = !eng_busy_q && full_q[cp_q] && landed_q[cp_q] && !issued_q[cp_q];
   assign issue = eng_busy_q || start;
   assign layer = eng_busy_q ? eng_layer_q : '0;
   assign cur = slot_q[cp_q];
+  assign cur_hs = hs_q[cp_q];
 
   // Run only the layers of the job
-  assign last_layer = LayerW'(cur.re.tok.job.nt - 3'd1);
+  assign last_layer = LayerW'(cur.tok.job.nt - 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,9 +177,9 @@ module vol_gram_mf
   always_comb begin
     for (int r = 0; r < MaxAnt; r++) begin
       logic active;
-      active = (r < int'(cur.re.tok.job.nr)) && (int'(layer) < int'(cur.re.tok.job.nt));
-      mul_hs[r] = active ? cur.entry.hs[r][layer] : '0;
-      mul_y[r] = cur.re.y[r];
+      active = (r < int'(cur.tok.job.nr)) && (int'(layer) < int'(cur.tok.job.nt));
+      mul_hs[r] = active ? cur_hs.hs[r][layer] : '0;
+      mul_y[r] = cur.y[r];
     end
   end
 
@@ -147,7 +187,7 @@ module vol_gram_mf
     if (issue) begin
       mul_slot_q  <= cp_q;
       mul_layer_q <= layer;
-      mul_exp_q   <= cur.gconst.n0_e;
+      mul_exp_q   <= cur_hs.n0_e;
       mul_low_q   <= mul_low;
       mul_high_q  <= mul_high;
     end
@@ -248,6 +288,7 @@ module vol_gram_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q <= '0;
+      landed_q <= '0;
       issued_q <= '0;
       done_q <= '0;
       wr_q <= '0;
@@ -255,13 +296,17 @@ module vol_gram_mf
     end else begin
       if (re_fire) begin
         full_q[wr_q] <= 1'b1;
+        landed_q[wr_q] <= 1'b0;
         issued_q[wr_q] <= 1'b0;
         wr_q <= wr_q + 1'b1;
+      end
+      if (chb_rsp_valid_i) begin
+        landed_q[pend_slot_q[ChbReadLatency-1]] <= 1'b1;
       end
       if (start) begin
         issued_q[cp_q] <= 1'b1;
       end
-      if (sum_valid_q && sum_layer_q == LayerW'(slot_q[sum_slot_q].re.tok.job.nt - 3'd1)) begin
+      if (sum_valid_q && sum_layer_q == LayerW'(slot_q[sum_slot_q].tok.job.nt - 3'd1)) begin
         done_q[sum_slot_q] <= 1'b1;
       end
       if (out_fire) begin
@@ -274,9 +319,9 @@ module vol_gram_mf
 
   // Attach the filter output
   always_comb begin
-    re_o.re = slot_q[rd_q].re;
-    re_o.gconst = slot_q[rd_q].gconst;
-    re_o.entry = slot_q[rd_q].entry;
+    re_o.re.tok = slot_q[rd_q].tok;
+    re_o.re.clip = slot_q[rd_q].clip;
+    re_o.re.poisoned = slot_q[rd_q].poisoned;
     re_o.b = b_q[rd_q];
   end
 
@@ -292,6 +337,14 @@ module vol_gram_mf
   else $error("vol_gram_mf: slot overwritten");
   assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid_q |-> full_q[sum_slot_q])
   else $error("vol_gram_mf: result for an empty slot");
+
+  // Get every channel response at the read latency, into a slot waiting for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chb_rsp_valid_i == pend_valid_q[ChbReadLatency-1])
+  else $error("vol_gram_mf: channel response out of step with its read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chb_rsp_valid_i |->
+                   full_q[pend_slot_q[ChbReadLatency-1]] && !landed_q[pend_slot_q[ChbReadLatency-1]])
+  else $error("vol_gram_mf: channel response for a slot not waiting");
 `endif
 
 endmodule

@@ -13,6 +13,11 @@ module vol_llr
     input logic re_valid_i,
     output logic re_ready_o,
     input vol_re_sol_t re_i,
+    output logic chb_rd_valid_o,
+    input logic chb_rd_ready_i,
+    output vol_chb_rd_t chb_rd_o,
+    input logic chb_rsp_valid_i,
+    input vol_chb_fac_t chb_rsp_i,
     input logic prior_valid_i,
     output logic prior_ready_o,
     input vol_rd_rec_t prior_i,
@@ -84,6 +89,88 @@ module vol_llr
   logic [LaneCountW-1:0] lane_count_q;
 
   // ---------------------------------------------------------------------------
+  // Factor read per RE
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldW = $clog2(HoldDepth);
+
+  vol_re_sol_t [HoldDepth-1:0] hold_re_q;
+  vol_chb_fac_t [HoldDepth-1:0] hold_factors_q;
+  logic [HoldDepth-1:0] hold_full_q;
+  logic [HoldDepth-1:0] hold_landed_q;
+  logic [HoldW-1:0] hold_wr_q;
+  logic [HoldW-1:0] hold_rd_q;
+  logic [ChbReadLatency-1:0] pend_valid_q;
+  logic [ChbReadLatency-1:0][HoldW-1:0] pend_slot_q;
+  logic take;
+  logic det_valid;
+  logic det_ready;
+  vol_re_det_t det_re;
+
+  // Take an RE only with its factor read
+  assign chb_rd_valid_o = re_valid_i && !hold_full_q[hold_wr_q];
+  assign re_ready_o = !hold_full_q[hold_wr_q] && chb_rd_ready_i;
+  assign take = re_valid_i && re_ready_o;
+
+  always_comb begin
+    chb_rd_o.half = re_i.re.tok.half;
+    chb_rd_o.est = re_i.re.tok.est;
+    chb_rd_o.last_sym = re_i.re.tok.last_sym;
+    chb_rd_o.last_group = re_i.re.tok.last_group;
+  end
+
+  // Follow each read to its response, and free an RE as the cost stage takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= '0;
+      hold_full_q <= '0;
+      hold_landed_q <= '0;
+      hold_wr_q <= '0;
+      hold_rd_q <= '0;
+    end else begin
+      pend_valid_q <= {pend_valid_q[ChbReadLatency-2:0], take};
+      if (take) begin
+        hold_full_q[hold_wr_q] <= 1'b1;
+        hold_landed_q[hold_wr_q] <= 1'b0;
+        hold_wr_q <= hold_wr_q + 1'b1;
+      end
+      if (chb_rsp_valid_i) begin
+        hold_landed_q[pend_slot_q[ChbReadLatency-1]] <= 1'b1;
+      end
+      if (det_valid && det_ready) begin
+        hold_full_q[hold_rd_q] <= 1'b0;
+        hold_rd_q <= hold_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pend_slot_q <= {pend_slot_q[ChbReadLatency-2:0], hold_wr_q};
+    if (take) begin
+      hold_re_q[hold_wr_q] <= re_i;
+    end
+    if (chb_rsp_valid_i) begin
+      hold_factors_q[pend_slot_q[ChbReadLatency-1]] <= chb_rsp_i;
+    end
+  end
+
+  // Join the factors and constants of the estimate to the RE; the pivots
+  // are not needed past the matched filter
+  assign det_valid = hold_full_q[hold_rd_q] && hold_landed_q[hold_rd_q];
+
+  always_comb begin
+    det_re.re = hold_re_q[hold_rd_q].re;
+    det_re.gconst = hold_factors_q[hold_rd_q].gconst;
+    det_re.fac = hold_factors_q[hold_rd_q].fac;
+    det_re.erase = hold_re_q[hold_rd_q].erase;
+    det_re.sol = hold_re_q[hold_rd_q].sol;
+    det_re.quad = hold_re_q[hold_rd_q].quad;
+    det_re.xlin = hold_re_q[hold_rd_q].xlin;
+    det_re.gamma = hold_re_q[hold_rd_q].gamma;
+  end
+
+  // ---------------------------------------------------------------------------
   // Cost stage
   // ---------------------------------------------------------------------------
 
@@ -92,9 +179,9 @@ module vol_llr
   ) u_cost (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .re_valid_i   (re_valid_i),
-      .re_ready_o   (re_ready_o),
-      .re_i         (re_i),
+      .re_valid_i   (det_valid),
+      .re_ready_o   (det_ready),
+      .re_i         (det_re),
       .prior_valid_i(prior_valid_i),
       .prior_ready_o(prior_ready_o),
       .prior_i      (prior_i),
@@ -233,6 +320,15 @@ module vol_llr
   else $error("vol_llr: lane RE closed that was never sent");
   assert property (@(posedge clk_i) disable iff (!rst_ni) lin_valid |-> lane_count_q == '0)
   else $error("vol_llr: linear layer beside a lane RE");
+
+  // Get every factor response at the read latency, into an RE waiting for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chb_rsp_valid_i == pend_valid_q[ChbReadLatency-1])
+  else $error("vol_llr: factor response out of step with its read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chb_rsp_valid_i |->
+                   hold_full_q[pend_slot_q[ChbReadLatency-1]] &&
+                   !hold_landed_q[pend_slot_q[ChbReadLatency-1]])
+  else $error("vol_llr: factor response for an RE not waiting");
 `endif
 
 endmodule

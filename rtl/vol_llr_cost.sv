@@ -15,7 +15,7 @@ module vol_llr_cost
     // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_ready_o,
-    input vol_re_sol_t re_i,
+    input vol_re_det_t re_i,
     input logic prior_valid_i,
     output logic prior_ready_o,
     // Only the payload of a prior record is used
@@ -77,7 +77,7 @@ module vol_llr_cost
   localparam int unsigned SlotW = $clog2(Slots);
 
   typedef struct packed {
-    vol_re_sol_t   sol;
+    vol_re_det_t   sol;
     vol_cost_tab_t cost;
   } held_t;
 

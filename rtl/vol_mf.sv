@@ -18,7 +18,15 @@ module vol_mf
     input vol_re_mf_t re_i,
     output logic re_valid_o,
     input logic re_ready_i,
-    output vol_re_sol_t re_o
+    output vol_re_sol_t re_o,
+    output logic chb_rd_valid_o,
+    input logic chb_rd_ready_i,
+    output vol_chb_rd_t chb_rd_o,
+    input logic chb_rsp_valid_i,
+    // Only the factors, pivots, erase flags and mcq2 are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input vol_chb_fac_t chb_rsp_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // Sizes of the substitution pipeline
@@ -61,11 +69,29 @@ module vol_mf
     logic [1:0][ZW-1:0] z0;
   } work_t;
 
+  // REs waiting for their factors, or being issued
+  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldW = $clog2(HoldDepth);
+
+  // Factor fields that substitution and the linear gains use
+  typedef struct packed {
+    logic [MaxLayers-1:0][LW-1:0] l_diag;
+    logic [5:0][1:0][LW-1:0] l_off;
+    logic [MaxLayers-1:0][IsqW-1:0] inv_m;
+    logic [MaxLayers-1:0][IsqExpW-1:0] inv_e;
+    logic [KappaW-1:0] kappa;
+  } sub_factor_t;
+
+  typedef struct packed {
+    sub_factor_t [MaxOrders-1:0] fac;
+    logic [MaxLayers-1:0][PivotW-1:0] pivot;
+    logic [MaxLayers-1:0] erase;
+    logic [Mcq2W-1:0] mcq2;
+  } held_factors_t;
+
   // Fields that bypass the pipeline
   typedef struct packed {
-    vol_re_t re;
-    vol_grp_const_t gconst;
-    vol_factor_t [MaxOrders-1:0] fac;
+    vol_re_hdr_t re;
     logic [MaxLayers-1:0] erase;
   } side_t;
 
@@ -159,6 +185,73 @@ module vol_mf
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Factor read per RE
+  // ---------------------------------------------------------------------------
+
+  vol_re_mf_t [HoldDepth-1:0] hold_re_q;
+  held_factors_t [HoldDepth-1:0] hold_fac_q;
+  logic [HoldDepth-1:0] hold_full_q;
+  logic [HoldDepth-1:0] hold_landed_q;
+  logic [HoldW-1:0] hold_wr_q;
+  logic [HoldW-1:0] hold_rd_q;
+  logic [ChbReadLatency-1:0] pend_valid_q;
+  logic [ChbReadLatency-1:0][HoldW-1:0] pend_slot_q;
+  logic take;
+  logic head_valid;
+  vol_re_mf_t head;
+  held_factors_t head_factors;
+  held_factors_t rsp_factors;
+
+  // Take an RE only with its factor read
+  assign chb_rd_valid_o = re_valid_i && !hold_full_q[hold_wr_q];
+  assign re_ready_o = !hold_full_q[hold_wr_q] && chb_rd_ready_i;
+  assign take = re_valid_i && re_ready_o;
+
+  always_comb begin
+    chb_rd_o.half = re_i.re.tok.half;
+    chb_rd_o.est = re_i.re.tok.est;
+    chb_rd_o.last_sym = re_i.re.tok.last_sym;
+    chb_rd_o.last_group = re_i.re.tok.last_group;
+  end
+
+  // Keep the fields of the response that this unit uses
+  always_comb begin
+    for (int t = 0; t < MaxOrders; t++) begin
+      rsp_factors.fac[t].l_diag = chb_rsp_i.fac[t].l_diag;
+      rsp_factors.fac[t].l_off  = chb_rsp_i.fac[t].l_off;
+      rsp_factors.fac[t].inv_m  = chb_rsp_i.fac[t].inv_m;
+      rsp_factors.fac[t].inv_e  = chb_rsp_i.fac[t].inv_e;
+      rsp_factors.fac[t].kappa  = chb_rsp_i.fac[t].kappa;
+    end
+    rsp_factors.pivot = chb_rsp_i.pivot;
+    rsp_factors.erase = chb_rsp_i.erase;
+    rsp_factors.mcq2  = chb_rsp_i.gconst.mcq2;
+  end
+
+  // Follow each read to its response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= '0;
+    end else begin
+      pend_valid_q <= {pend_valid_q[ChbReadLatency-2:0], take};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pend_slot_q <= {pend_slot_q[ChbReadLatency-2:0], hold_wr_q};
+    if (take) begin
+      hold_re_q[hold_wr_q] <= re_i;
+    end
+    if (chb_rsp_valid_i) begin
+      hold_fac_q[pend_slot_q[ChbReadLatency-1]] <= rsp_factors;
+    end
+  end
+
+  assign head_valid = hold_full_q[hold_rd_q] && hold_landed_q[hold_rd_q];
+  assign head = hold_re_q[hold_rd_q];
+  assign head_factors = hold_fac_q[hold_rd_q];
+
+  // ---------------------------------------------------------------------------
   // Issue one ordering per cycle
   // ---------------------------------------------------------------------------
 
@@ -176,21 +269,42 @@ module vol_mf
 
   // A linear RE takes one cycle per layer for its gains but substitutes with
   // the first ordering only
-  assign linear = (re_i.re.tok.job.mode == ModeLinear);
-  assign order_count = re_i.re.tok.job.nt;
+  assign linear = (head.re.tok.job.mode == ModeLinear);
+  assign order_count = head.re.tok.job.nt;
   assign last_order = (3'(order_q) + 3'd1 >= order_count);
   assign slot_free = (32'(in_use_q) < MfSlots);
-  assign issue = re_valid_i && (slot_free || order_q != '0);
+  assign issue = head_valid && (slot_free || order_q != '0);
   assign sub_issue = issue && (!linear || order_q == '0);
   assign accept = issue && last_order;
-  assign re_ready_o = accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_full_q <= '0;
+      hold_landed_q <= '0;
+      hold_wr_q <= '0;
+      hold_rd_q <= '0;
+    end else begin
+      if (take) begin
+        hold_full_q[hold_wr_q] <= 1'b1;
+        hold_landed_q[hold_wr_q] <= 1'b0;
+        hold_wr_q <= hold_wr_q + 1'b1;
+      end
+      if (chb_rsp_valid_i) begin
+        hold_landed_q[pend_slot_q[ChbReadLatency-1]] <= 1'b1;
+      end
+      if (accept) begin
+        hold_full_q[hold_rd_q] <= 1'b0;
+        hold_rd_q <= hold_rd_q + 1'b1;
+      end
+    end
+  end
 
   // Build the working set of the ordering at virtual depths
   always_comb begin
     int unsigned nt;
     int unsigned shift;
     issue_work = '0;
-    nt = int'(re_i.re.tok.job.nt);
+    nt = int'(head.re.tok.job.nt);
     if (nt < 1 || nt > MaxLayers) begin
       nt = 1;
     end
@@ -199,18 +313,18 @@ module vol_mf
     issue_work.linear = linear;
     issue_work.order = order_q;
     issue_work.nt = 3'(nt);
-    issue_work.modulation = re_i.re.tok.job.modulation;
-    issue_work.dfe_en = (re_i.re.tok.job.mode == ModeExact) && (nt == 2);
-    issue_work.kappa = re_i.entry.fac[order_q].kappa;
+    issue_work.modulation = head.re.tok.job.modulation;
+    issue_work.dfe_en = (head.re.tok.job.mode == ModeExact) && (nt == 2);
+    issue_work.kappa = head_factors.fac[order_q].kappa;
     for (int unsigned d = 0; d < MaxLayers; d++) begin
       if (d < nt) begin
-        issue_work.b[2'(d+shift)]  = re_i.b[Perm[2'(nt-1)][order_q][d]];
-        issue_work.im[2'(d+shift)] = re_i.entry.fac[order_q].inv_m[d];
-        issue_work.ie[2'(d+shift)] = re_i.entry.fac[order_q].inv_e[d];
-        issue_work.ld[2'(d+shift)] = re_i.entry.fac[order_q].l_diag[d];
+        issue_work.b[2'(d+shift)]  = head.b[Perm[2'(nt-1)][order_q][d]];
+        issue_work.im[2'(d+shift)] = head_factors.fac[order_q].inv_m[d];
+        issue_work.ie[2'(d+shift)] = head_factors.fac[order_q].inv_e[d];
+        issue_work.ld[2'(d+shift)] = head_factors.fac[order_q].l_diag[d];
         for (int unsigned k = 0; k < d; k++) begin
           issue_work.l[off_index(d+shift, k+shift)] =
-              re_i.entry.fac[order_q].l_off[off_index(d, k)];
+              head_factors.fac[order_q].l_off[off_index(d, k)];
         end
       end
     end
@@ -602,8 +716,8 @@ module vol_mf
       .layer_valid_i(issue && linear),
       .layer_i      (LayerW'(order_q)),
       .layer_last_i (last_order),
-      .pivot_i      (re_i.entry.pivot[order_q]),
-      .mcq2_i       (re_i.gconst.mcq2),
+      .pivot_i      (head_factors.pivot[order_q]),
+      .mcq2_i       (head_factors.mcq2),
       .read_i       (lin_read),
       .shat_i       (sol_delay_q[XtStart].sol.shat),
       .xlin_o       (xlin),
@@ -647,10 +761,8 @@ module vol_mf
     end
   end
 
-  assign side_in.re = re_i.re;
-  assign side_in.gconst = re_i.gconst;
-  assign side_in.fac = re_i.entry.fac;
-  assign side_in.erase = re_i.entry.erase;
+  assign side_in.re = head.re;
+  assign side_in.erase = head_factors.erase;
 
   vol_mf_fifo #(
       .Depth (MfSlots),
@@ -699,8 +811,6 @@ module vol_mf
   always_comb begin
     re_o = '0;
     re_o.re = side_head.re;
-    re_o.gconst = side_head.gconst;
-    re_o.fac = side_head.fac;
     re_o.erase = side_head.erase;
     re_o.sol = result_head.sol;
     re_o.quad = result_head.quad;
@@ -748,6 +858,17 @@ module vol_mf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    re_valid_i |-> re_i.re.tok.job.nt >= 3'd1 && re_i.re.tok.job.nt <= 3'(MaxLayers))
   else $error("vol_mf: layer count out of range");
+
+  // Get every factor response at the read latency, into an RE waiting for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chb_rsp_valid_i == pend_valid_q[ChbReadLatency-1])
+  else $error("vol_mf: factor response out of step with its read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chb_rsp_valid_i |->
+                   hold_full_q[pend_slot_q[ChbReadLatency-1]] &&
+                   !hold_landed_q[pend_slot_q[ChbReadLatency-1]])
+  else $error("vol_mf: factor response for an RE not waiting");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> head_valid)
+  else $error("vol_mf: ordering issued before its factors");
 `endif
 
 endmodule

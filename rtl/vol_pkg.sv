@@ -679,18 +679,9 @@ package vol_pkg;
     logic poisoned;
   } vol_re_hdr_t;
 
-  // RE with its chbuf entry and group constants
-  typedef struct packed {
-    vol_re_t re;
-    vol_grp_const_t gconst;
-    vol_est_t entry;
-  } vol_re_est_t;
-
   // RE with its matched-filter output
   typedef struct packed {
-    vol_re_t re;
-    vol_grp_const_t gconst;
-    vol_est_t entry;
+    vol_re_hdr_t re;
     logic [MaxLayers-1:0][1:0][BW-1:0] b;
   } vol_re_mf_t;
 
@@ -702,17 +693,27 @@ package vol_pkg;
     logic [1:0][ZW-1:0] z0;  // exact mode decision-feedback target
   } vol_order_sol_t;
 
-  // RE ready for the lanes, mf to llr cost stage
+  // RE ready for the lanes, mf to llr
   typedef struct packed {
-    vol_re_t re;
-    vol_grp_const_t gconst;
-    vol_factor_t [MaxOrders-1:0] fac;
+    vol_re_hdr_t re;
     logic [MaxLayers-1:0] erase;
     vol_order_sol_t [MaxOrders-1:0] sol;
     logic [MaxOrders-1:0][MetricW-1:0] quad;  // quadratic part of the purge threshold, by ordering
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;  // linear mode estimate, by layer
     logic [MaxLayers-1:0][LinWeightW-1:0] gamma;  // linear mode weight m c_q^2 gamma, by layer, U12.12
   } vol_re_sol_t;
+
+  // RE with the factors and constants of its estimate, llr input stage to the cost stage
+  typedef struct packed {
+    vol_re_hdr_t re;
+    vol_grp_const_t gconst;
+    vol_factor_t [MaxOrders-1:0] fac;
+    logic [MaxLayers-1:0] erase;
+    vol_order_sol_t [MaxOrders-1:0] sol;
+    logic [MaxOrders-1:0][MetricW-1:0] quad;
+    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
+    logic [MaxLayers-1:0][LinWeightW-1:0] gamma;
+  } vol_re_det_t;
 
   // Per-RE cost tables by layer, axis and level
   typedef logic [MaxLayers-1:0][1:0][MaxLevels-1:0][MetricW-1:0] vol_cost_tab_t;
@@ -723,7 +724,7 @@ package vol_pkg;
 
   // RE with costs, llr cost stage to sweep and trellis
   typedef struct packed {
-    vol_re_sol_t    sol;
+    vol_re_det_t    sol;
     vol_cost_tab_t  cost;
     vol_slice_tab_t slice;
   } vol_re_cost_t;

@@ -108,6 +108,24 @@ module vol_top
   logic chbuf_seq_release_valid;
   logic chbuf_seq_release_half;
 
+  logic gram_chbuf_rd_valid;
+  logic gram_chbuf_rd_ready;
+  vol_chb_rd_t gram_chbuf_rd;
+  logic chbuf_gram_rsp_valid;
+  vol_chb_hs_t chbuf_gram_rsp;
+
+  logic mf_chbuf_rd_valid;
+  logic mf_chbuf_rd_ready;
+  vol_chb_rd_t mf_chbuf_rd;
+  logic chbuf_mf_rsp_valid;
+  vol_chb_fac_t chbuf_mf_rsp;
+
+  logic llr_chbuf_rd_valid;
+  logic llr_chbuf_rd_ready;
+  vol_chb_rd_t llr_chbuf_rd;
+  logic chbuf_llr_rsp_valid;
+  vol_chb_fac_t chbuf_llr_rsp;
+
   // ---------------------------------------------------------------------------
   // Detection streams
   // ---------------------------------------------------------------------------
@@ -116,13 +134,9 @@ module vol_top
   logic seq_ingest_tok_ready;
   vol_re_tok_t seq_ingest_tok;
 
-  logic ingest_chbuf_re_valid;
-  logic ingest_chbuf_re_ready;
-  vol_re_t ingest_chbuf_re;
-
-  logic chbuf_gram_re_valid;
-  logic chbuf_gram_re_ready;
-  vol_re_est_t chbuf_gram_re;
+  logic ingest_gram_re_valid;
+  logic ingest_gram_re_ready;
+  vol_re_t ingest_gram_re;
 
   logic gram_mf_re_valid;
   logic gram_mf_re_ready;
@@ -292,9 +306,9 @@ module vol_top
       .y_valid_i     (dma_rec_valid[RdSample]),
       .y_ready_o     (dma_rec_ready[RdSample]),
       .y_i           (dma_rec[RdSample]),
-      .re_valid_o    (ingest_chbuf_re_valid),
-      .re_ready_i    (ingest_chbuf_re_ready),
-      .re_o          (ingest_chbuf_re),
+      .re_valid_o    (ingest_gram_re_valid),
+      .re_ready_i    (ingest_gram_re_ready),
+      .re_o          (ingest_gram_re),
       .clip_valid_o  (ingest_clip_valid),
       .clip_jseq_o   (ingest_clip_jseq),
       .clamp_valid_o (ingest_clamp_valid),
@@ -306,26 +320,31 @@ module vol_top
   vol_gram #(
       .Cfg(Cfg)
   ) u_gram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .hdr_valid_i (ingest_gram_hdr_valid),
-      .hdr_ready_o (ingest_gram_hdr_ready),
-      .hdr_i       (ingest_gram_hdr),
-      .est_valid_i (ingest_gram_est_valid),
-      .est_ready_o (ingest_gram_est_ready),
-      .est_i       (ingest_gram_est),
-      .hdr_valid_o (gram_chol_hdr_valid),
-      .hdr_ready_i (gram_chol_hdr_ready),
-      .hdr_o       (gram_chol_hdr),
-      .gram_valid_o(gram_chol_valid),
-      .gram_ready_i(gram_chol_ready),
-      .gram_o      (gram_chol),
-      .re_valid_i  (chbuf_gram_re_valid),
-      .re_ready_o  (chbuf_gram_re_ready),
-      .re_i        (chbuf_gram_re),
-      .re_valid_o  (gram_mf_re_valid),
-      .re_ready_i  (gram_mf_re_ready),
-      .re_o        (gram_mf_re)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .hdr_valid_i    (ingest_gram_hdr_valid),
+      .hdr_ready_o    (ingest_gram_hdr_ready),
+      .hdr_i          (ingest_gram_hdr),
+      .est_valid_i    (ingest_gram_est_valid),
+      .est_ready_o    (ingest_gram_est_ready),
+      .est_i          (ingest_gram_est),
+      .hdr_valid_o    (gram_chol_hdr_valid),
+      .hdr_ready_i    (gram_chol_hdr_ready),
+      .hdr_o          (gram_chol_hdr),
+      .gram_valid_o   (gram_chol_valid),
+      .gram_ready_i   (gram_chol_ready),
+      .gram_o         (gram_chol),
+      .re_valid_i     (ingest_gram_re_valid),
+      .re_ready_o     (ingest_gram_re_ready),
+      .re_i           (ingest_gram_re),
+      .re_valid_o     (gram_mf_re_valid),
+      .re_ready_i     (gram_mf_re_ready),
+      .re_o           (gram_mf_re),
+      .chb_rd_valid_o (gram_chbuf_rd_valid),
+      .chb_rd_ready_i (gram_chbuf_rd_ready),
+      .chb_rd_o       (gram_chbuf_rd),
+      .chb_rsp_valid_i(chbuf_gram_rsp_valid),
+      .chb_rsp_i      (chbuf_gram_rsp)
   );
 
   vol_chol #(
@@ -362,12 +381,21 @@ module vol_top
       .const_valid_i  (chol_chbuf_const_valid),
       .const_ready_o  (chol_chbuf_const_ready),
       .const_i        (chol_chbuf_const),
-      .re_valid_i     (ingest_chbuf_re_valid),
-      .re_ready_o     (ingest_chbuf_re_ready),
-      .re_i           (ingest_chbuf_re),
-      .re_valid_o     (chbuf_gram_re_valid),
-      .re_ready_i     (chbuf_gram_re_ready),
-      .re_o           (chbuf_gram_re),
+      .hs_rd_valid_i  (gram_chbuf_rd_valid),
+      .hs_rd_ready_o  (gram_chbuf_rd_ready),
+      .hs_rd_i        (gram_chbuf_rd),
+      .hs_rsp_valid_o (chbuf_gram_rsp_valid),
+      .hs_rsp_o       (chbuf_gram_rsp),
+      .mf_rd_valid_i  (mf_chbuf_rd_valid),
+      .mf_rd_ready_o  (mf_chbuf_rd_ready),
+      .mf_rd_i        (mf_chbuf_rd),
+      .mf_rsp_valid_o (chbuf_mf_rsp_valid),
+      .mf_rsp_o       (chbuf_mf_rsp),
+      .llr_rd_valid_i (llr_chbuf_rd_valid),
+      .llr_rd_ready_o (llr_chbuf_rd_ready),
+      .llr_rd_i       (llr_chbuf_rd),
+      .llr_rsp_valid_o(chbuf_llr_rsp_valid),
+      .llr_rsp_o      (chbuf_llr_rsp),
       .release_valid_o(chbuf_seq_release_valid),
       .release_half_o (chbuf_seq_release_half)
   );
@@ -375,41 +403,51 @@ module vol_top
   vol_mf #(
       .Cfg(Cfg)
   ) u_mf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .re_valid_i(gram_mf_re_valid),
-      .re_ready_o(gram_mf_re_ready),
-      .re_i      (gram_mf_re),
-      .re_valid_o(mf_llr_re_valid),
-      .re_ready_i(mf_llr_re_ready),
-      .re_o      (mf_llr_re)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .re_valid_i     (gram_mf_re_valid),
+      .re_ready_o     (gram_mf_re_ready),
+      .re_i           (gram_mf_re),
+      .re_valid_o     (mf_llr_re_valid),
+      .re_ready_i     (mf_llr_re_ready),
+      .re_o           (mf_llr_re),
+      .chb_rd_valid_o (mf_chbuf_rd_valid),
+      .chb_rd_ready_i (mf_chbuf_rd_ready),
+      .chb_rd_o       (mf_chbuf_rd),
+      .chb_rsp_valid_i(chbuf_mf_rsp_valid),
+      .chb_rsp_i      (chbuf_mf_rsp)
   );
 
   vol_llr #(
       .Cfg(Cfg)
   ) u_llr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .re_valid_i    (mf_llr_re_valid),
-      .re_ready_o    (mf_llr_re_ready),
-      .re_i          (mf_llr_re),
-      .prior_valid_i (dma_rec_valid[RdPrior]),
-      .prior_ready_o (dma_rec_ready[RdPrior]),
-      .prior_i       (dma_rec[RdPrior]),
-      .re_valid_o    (llr_trellis_re_valid),
-      .re_ready_i    (llr_trellis_re_ready),
-      .re_o          (llr_trellis_re),
-      .final_valid_i (trellis_llr_final_valid),
-      .final_pass_i  (trellis_llr_final_pass),
-      .final_ctx_i   (trellis_llr_final_ctx),
-      .final_metric_i(trellis_llr_final_metric),
-      .re_credit_o   (llr_re_credit),
-      .beat_valid_o  (llr_dma_beat_valid),
-      .beat_ready_i  (llr_dma_beat_ready),
-      .beat_o        (llr_dma_beat),
-      .erase_valid_o (llr_erase_valid),
-      .erase_jseq_o  (llr_erase_jseq),
-      .erase_count_o (llr_erase_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .re_valid_i     (mf_llr_re_valid),
+      .re_ready_o     (mf_llr_re_ready),
+      .re_i           (mf_llr_re),
+      .chb_rd_valid_o (llr_chbuf_rd_valid),
+      .chb_rd_ready_i (llr_chbuf_rd_ready),
+      .chb_rd_o       (llr_chbuf_rd),
+      .chb_rsp_valid_i(chbuf_llr_rsp_valid),
+      .chb_rsp_i      (chbuf_llr_rsp),
+      .prior_valid_i  (dma_rec_valid[RdPrior]),
+      .prior_ready_o  (dma_rec_ready[RdPrior]),
+      .prior_i        (dma_rec[RdPrior]),
+      .re_valid_o     (llr_trellis_re_valid),
+      .re_ready_i     (llr_trellis_re_ready),
+      .re_o           (llr_trellis_re),
+      .final_valid_i  (trellis_llr_final_valid),
+      .final_pass_i   (trellis_llr_final_pass),
+      .final_ctx_i    (trellis_llr_final_ctx),
+      .final_metric_i (trellis_llr_final_metric),
+      .re_credit_o    (llr_re_credit),
+      .beat_valid_o   (llr_dma_beat_valid),
+      .beat_ready_i   (llr_dma_beat_ready),
+      .beat_o         (llr_dma_beat),
+      .erase_valid_o  (llr_erase_valid),
+      .erase_jseq_o   (llr_erase_jseq),
+      .erase_count_o  (llr_erase_count)
   );
 
   vol_trellis #(

@@ -99,30 +99,37 @@ module tb_chol;
   logic re_ready_unused;
   logic re_valid_unused;
   vol_re_mf_t re_unused;
+  logic chb_rd_valid_unused;
+  vol_chb_rd_t chb_rd_unused;
 
   vol_gram #(
       .Cfg(VolCfgDefault)
   ) u_gram (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .hdr_valid_i (hdr_valid),
-      .hdr_ready_o (hdr_ready),
-      .hdr_i       (hdr),
-      .est_valid_i (est_valid),
-      .est_ready_o (est_ready),
-      .est_i       (est),
-      .hdr_valid_o (gc_hdr_valid),
-      .hdr_ready_i (gc_hdr_ready),
-      .hdr_o       (gc_hdr),
-      .gram_valid_o(gram_valid),
-      .gram_ready_i(gram_ready),
-      .gram_o      (gram),
-      .re_valid_i  (1'b0),
-      .re_ready_o  (re_ready_unused),
-      .re_i        ('0),
-      .re_valid_o  (re_valid_unused),
-      .re_ready_i  (1'b1),
-      .re_o        (re_unused)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .hdr_valid_i    (hdr_valid),
+      .hdr_ready_o    (hdr_ready),
+      .hdr_i          (hdr),
+      .est_valid_i    (est_valid),
+      .est_ready_o    (est_ready),
+      .est_i          (est),
+      .hdr_valid_o    (gc_hdr_valid),
+      .hdr_ready_i    (gc_hdr_ready),
+      .hdr_o          (gc_hdr),
+      .gram_valid_o   (gram_valid),
+      .gram_ready_i   (gram_ready),
+      .gram_o         (gram),
+      .re_valid_i     (1'b0),
+      .re_ready_o     (re_ready_unused),
+      .re_i           ('0),
+      .re_valid_o     (re_valid_unused),
+      .re_ready_i     (1'b1),
+      .re_o           (re_unused),
+      .chb_rd_valid_o (chb_rd_valid_unused),
+      .chb_rd_ready_i (1'b0),
+      .chb_rd_o       (chb_rd_unused),
+      .chb_rsp_valid_i(1'b0),
+      .chb_rsp_i      ('0)
   );
 
   vol_chol #(
