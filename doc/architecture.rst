@@ -38,7 +38,9 @@ accepts work it has room to finish. There is no global stall net.
                         |            +-> a priori LLRs ----------> vol_llr
                         v
     prep:    vol_ingest -> vol_gram -> vol_chol -> vol_chbuf (one half)
-    detect:  vol_ingest -> vol_chbuf -> vol_gram -> vol_mf -> vol_llr (costs)
+    detect:  vol_ingest -> vol_gram -> vol_mf -> vol_llr (costs)
+                              ^           ^         ^
+                              +-----------+---------+--- vol_chbuf (read by estimate)
                 -> vol_trellis (lanes) <-> vol_sweep
                 -> vol_llr (minima, LLRs, packing) -> vol_dma
     events:  every unit -> vol_mon -> vol_csr
@@ -61,7 +63,7 @@ accepts work it has room to finish. There is no global stall net.
    * - vol_chol
      - Factors of every ordering, inverse pivots, decision-feedback constants, layer pivots, group constants
    * - vol_chbuf
-     - Two halves of 48 estimate entries in single-port RAM, reused for every symbol of a group
+     - Two halves of 48 estimate entries in single-port RAM, reused for every symbol of a group, with three read ports
    * - vol_mf
      - Substitution per RE and ordering, unconstrained estimate, decision-feedback target, purge threshold, linear estimate and weight
    * - vol_trellis
@@ -73,11 +75,12 @@ accepts work it has room to finish. There is no global stall net.
    * - vol_mon
      - Per-job and cumulative event counters, worst pivot, job cycle count
 
-Every RE carries its job fields (``vol_jobinfo_t``) from the token onwards, and
-``vol_chbuf`` attaches the group constants (``vol_grp_const_t``) and the
-estimate entry to the RE when it is read. Nothing downstream of the chbuf read
-is looked up by half index, so a half can be reused by the next group as soon
-as its last entry read has happened.
+Every RE carries its job fields (``vol_jobinfo_t``) from the token onwards,
+together with its own data only. The factors, pivots and group constants stay
+in ``vol_chbuf``, and each detection unit reads them by half and estimate index
+through a read port of its own (see `Factor buffer ports`_). A half can be
+reused by the next group as soon as the last of these ports has read its last
+entry.
 
 Schedule
 --------
@@ -289,8 +292,8 @@ group only after the group's first channel record has arrived, so the factor
 unit never sees a group before its half is free. A half is free when it
 holds no group, or when it holds exactly one group whose first token of its
 last symbol has been issued. A half stops holding a group when ``vol_chbuf``
-reports the release of that half, which it does after it has read the
-group's last RE. So a half holds at most two groups, the older one being
+reports the release of that half, which it does after its last read port has
+read the group's last RE. So a half holds at most two groups, the older one being
 read and the newer one being written, and at most three groups are prepared
 ahead of the token stream.
 
@@ -301,14 +304,132 @@ The newer group of a half may start prep while the older group still reads
 the same half in its last symbol. ``vol_chbuf`` keeps the two apart entry by
 entry:
 
-* It writes entry ``e`` of the newer group only after the older group has read entry ``e`` for the last time, that is after it has read an RE with ``last_sym`` whose ``est`` exceeds ``e``, or after the release of the older group.
-* It takes the group constants of the newer group only at the release of the older group.
-* It holds back an RE whose entry has not yet been written by its own group's prep.
+* It writes entry ``e`` of the newer group only after the older group has read entry ``e`` for the last time, that is after port 2 has read an RE with ``last_sym`` whose ``est`` exceeds ``e``, or after the release of the older group.
+* It keeps the group constants of the newer group apart from those of the older group until the release of the older group.
+* It holds back a read whose entry has not yet been written by the group that the port is in.
 
 A held write stalls only the prep path, and the older group's reads never
 depend on it, because every read command of its last symbol was issued before
 the channel read of the newer group. This rule also bounds the number of group
 contexts that ``vol_ingest`` holds before their first token to three.
+
+Factor buffer ports
+~~~~~~~~~~~~~~~~~~~
+
+An entry holds the scaled channel of one estimate (672 bits) and, for every
+ordering, the factor, inverse pivots and decision-feedback constants, with the
+layer pivots and erase flags (2,336 bits). Each half keeps the two parts in
+separate sets of 256-bit single-port banks, 3 for the channel and 10 for the
+factors, so that a channel read and a factor read of one half can happen in
+the same cycle. The group constants (``vol_grp_const_t``) are held in
+registers, for the current and the next group of each half, and go out with
+every response.
+
+Each port takes a request (``vol_chb_rd_t``) on a valid/ready handshake. The
+request copies ``half``, ``est``, ``last_sym`` and ``last_group`` of the RE
+token. The response has a valid and no ready, and comes exactly
+``ChbReadLatency`` (2) cycles after the cycle in which the request was
+accepted. The banks are read in the cycle after acceptance, and the response
+is driven from the bank outputs.
+
+.. list-table:: Read ports of ``vol_chbuf``
+   :header-rows: 1
+   :widths: 10 18 30 42
+
+   * - Port
+     - Reader
+     - Response
+     - Contents
+   * - 0
+     - ``vol_gram_mf``
+     - ``vol_chb_hs_t`` (678 bits)
+     - Scaled channel and the group's ``n0_e``
+   * - 1
+     - ``vol_mf``
+     - ``vol_chb_fac_t`` (2,472 bits)
+     - Factors of every ordering, pivots, erase flags, group constants
+   * - 2
+     - ``vol_llr``
+     - ``vol_chb_fac_t`` (2,472 bits)
+     - Same as port 1
+
+Every port reads each RE's entry exactly once and in RE order. Because the
+REs pass ``vol_gram``, ``vol_mf`` and ``vol_llr`` in order, port 2 is the last
+reader of every entry. It drives the release of a half (at its read with
+``last_group``) and the entry-by-entry reuse above. Ports 0 and 1 can run
+ahead of port 2 by as many REs as the pipeline between them holds, which can
+reach the next group of the same half when groups are short (12 subcarriers
+at one estimate per four subcarriers give three estimates). For each half,
+ports 0 and 1 therefore count the groups they have finished ahead of port 2.
+At zero they read the current group, at one the next group, with its written
+entries and its constants, and at two they wait for the release.
+
+Accesses to the banks of one half are arbitrated per cycle in which the banks
+are used:
+
+* Port 0 alone reads the channel banks.
+* Ports 1 and 2 share the factor banks. When both ask for the same half in one
+  cycle, port 2 is accepted and port 1 sees ready low, because port 2 serves
+  the oldest RE.
+* A write from ``vol_chol`` fills both bank sets of an entry at once and waits
+  while any port reads the same half.
+
+.. list-table:: Bank use per RE slot at the densest shapes (one estimate per subcarrier, NSYM 1)
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Shape
+     - RE slot
+     - Accesses per half
+     - Use
+   * - Exact mode, ``NT = 2``
+     - 4 cycles
+     - 3 reads, 1 write
+     - Up to 3 cycles with reads and 1 with the write, all 4 cycles in the worst case
+   * - Trellis, ``NT = 4``
+     - 12 cycles
+     - 3 reads, 1 write
+     - Up to 3 cycles with reads and 1 with the write, 8 cycles free
+
+At these shapes each RE has an estimate of its own, so every slot brings one
+read on each port and one write of the newer group. The newer group writes the
+half that the older group is reading, because its channel read is presented
+at the first token of the older group's only symbol. Its writes trail port 2
+entry by entry, and a write that meets a read waits for the next free cycle.
+A held write stalls only the prep path. The short streams at one estimate per
+subcarrier run at the same rate as with one read port (``make test``,
+``tb_short_streams``).
+
+Per-RE records
+~~~~~~~~~~~~~~
+
+An RE carries its token and flags (``vol_re_hdr_t``) through the whole detection
+path, and only the data that it produced itself.
+
+.. list-table:: Per-RE records
+   :header-rows: 1
+   :widths: 22 22 12 44
+
+   * - Record
+     - Between
+     - Bits
+     - Contents
+   * - ``vol_re_t``
+     - ``vol_ingest``, ``vol_gram``
+     - 263
+     - Token, clip and poisoned flags, whitened samples
+   * - ``vol_re_mf_t``
+     - ``vol_gram``, ``vol_mf``
+     - 343
+     - Header, matched-filter vector
+   * - ``vol_re_sol_t``
+     - ``vol_mf``, ``vol_llr``
+     - 2,123
+     - Header, erase flags, substitution results and threshold part per ordering, linear estimate and weight
+
+The side FIFO of ``vol_mf`` holds the header and the erase flags of each RE.
+The factors and ``mcq2`` that substitution needs are held only while the
+orderings of that RE are issued.
 
 Prep and detect time per shape
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1109,11 +1230,11 @@ Departures from the plan
 The design follows the plan of the block with these changes, each made to
 close a case that the plan left open:
 
-* The group constants are attached to every RE at the chbuf read, and the job
-  fields travel with every RE from its token. In the plan, ``vol_llr`` read
-  the group context by half index, and a context could be overwritten by the
-  next-but-one group while the last REs of its previous owner were still in
-  the pipeline.
+* The job fields travel with every RE from its token, and the group
+  constants are read from ``vol_chbuf`` with the entry, by a port that follows
+  the group it is in. In the plan, ``vol_llr`` read the group context by half
+  index alone, and a context could be overwritten by the next-but-one group
+  while the last REs of its previous owner were still in the pipeline.
 * A half of ``vol_chbuf`` can take the prep of its next group during the last
   symbol of its current group, entry by entry. In the plan, groups of 48 and
   12 subcarriers alternating at one symbol made detection wait.

@@ -155,8 +155,10 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - high
      - A group's context is overwritten by the next-but-one group while its
        last REs are still in the pipeline, so their LLRs use the wrong scale.
-     - Job fields travel with every RE and the group constants are attached at
-       the chbuf read, so nothing downstream is looked up by half.
+     - Job fields travel with every RE. Each detection unit reads the group
+       constants with the entry through a ``vol_chbuf`` port that follows the
+       group it is in, and a half is released only after the last port has
+       read the group's last RE.
      - ``context_reuse`` in ``tb_top_sim``: three one-group jobs with LLR
        scales 8 and 2 under write responses 300 to 600 cycles late,
        bit-exact.

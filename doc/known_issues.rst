@@ -52,9 +52,9 @@ Failing tests
        reference model has the same arithmetic, so the RTL matches it bit for
        bit.
    * - ``tb_trellis_throughput``
-     - Use case 2 meets its target (13.159 cycles/RE against 16), but the slot
+     - Use case 2 meets its target (13.168 cycles/RE against 16), but the slot
        checks between the last LLR writes of a stream read 12.003 cycles/RE
-       for (4,4,4) at 4x4 16-QAM and 12.146 for ``U = P = 1`` at 4x4 64-QAM
+       for (4,4,4) at 4x4 16-QAM and 12.188 for ``U = P = 1`` at 4x4 64-QAM
        and 256-QAM, against the slot of 12 (``make test``,
        ``tb_trellis_throughput``). At ``NT`` of 3 and 4 the preparation takes
        one estimate per 12 cycles, which equals the slot, so the group and
