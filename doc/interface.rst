@@ -848,17 +848,14 @@ Status record
      - ``FLOORS``
      - Estimate layers whose pivot was below ``PIVOT_FLOOR``.
    * - 12-13
-     - ``ERASURES``
-     - Erased RE layers.
-   * - 14-15
-     - ``RECOVERIES``
-     - Recovered last-depth sub-nodes.
-   * - 16-17
      - ``WHITEN``
      - Groups with a floored whitening pivot.
-   * - 18-19
+   * - 14-15
      - reserved
      - 0.
+   * - 16-19
+     - ``ERASURES``
+     - Erased RE layers.
    * - 20-23
      - ``WORST_PIVOT``
      - Least layer pivot over the job's estimates, U16.8 in bits 23:0, bits 31:24 zero. 0xFFFFFF when the job had no estimate.
@@ -866,10 +863,15 @@ Status record
      - ``CYCLES``
      - Job time in clock cycles.
    * - 28-31
-     - reserved
-     - 0.
+     - ``RECOVERIES``
+     - Recovered last-depth sub-nodes.
 
-The per-job counters are 16 bits wide and saturate at 0xFFFF.
+``CLIPS``, ``CLAMPS``, ``FLOORS`` and ``WHITEN`` are 16 bits wide and
+saturate at 0xFFFF. ``ERASURES`` and ``RECOVERIES`` are 32 bits wide and
+saturate at 0xFFFFFFFF. No legal job reaches any of these limits, because a
+job has at most 45,864 REs (``NSC`` 3,276 by ``NSYM`` 14). The saturation
+keeps a fault from wrapping a count. The C header ``sw/vol_regs.h`` gives the
+byte offset and size of every field (``VOL_REC_CYCLES_OFFSET``, for example).
 
 .. list-table:: Event flags (EVENTS)
    :header-rows: 1

@@ -58,7 +58,17 @@ module vol_mon
     return sum[CntW] ? '1 : sum[CntW-1:0];
   endfunction
 
-  function automatic logic [TotalW-1:0] add_sat32(logic [TotalW-1:0] value, logic [CntW-1:0] inc);
+  // The wide per-job counts cannot reach their limit in a legal job, and
+  // saturate only so that a fault never wraps them
+  function automatic logic [WideCntW-1:0] add_sat_wide(logic [WideCntW-1:0] value,
+                                                       logic [IncW-1:0] inc);
+    logic [WideCntW:0] sum;
+    sum = {1'b0, value} + (WideCntW + 1)'(inc);
+    return sum[WideCntW] ? '1 : sum[WideCntW-1:0];
+  endfunction
+
+  function automatic logic [TotalW-1:0] add_sat32(logic [TotalW-1:0] value,
+                                                  logic [WideCntW-1:0] inc);
     logic [TotalW:0] sum;
     sum = {1'b0, value} + (TotalW + 1)'(inc);
     return sum[TotalW] ? '1 : sum[TotalW-1:0];
@@ -85,8 +95,8 @@ module vol_mon
   logic [CntW-1:0] clamp_next;
   logic [CntW-1:0] whiten_next;
   logic [CntW-1:0] floor_next;
-  logic [CntW-1:0] erase_next;
-  logic [CntW-1:0] recover_next;
+  logic [WideCntW-1:0] erase_next;
+  logic [WideCntW-1:0] recover_next;
   logic [PivotW-1:0] floor_pivot;
   logic [PivotW-1:0] pivot_next;
 
@@ -107,9 +117,9 @@ module vol_mon
     floor_next =
         add_sat16(floor_fresh ? '0 : slot_counts_q[floor_jseq_i].floors, IncW'(floor_count_i));
     erase_next =
-        add_sat16(erase_fresh ? '0 : slot_counts_q[erase_jseq_i].erasures, IncW'(erase_count_i));
-    recover_next =
-        add_sat16(recover_fresh ? '0 : slot_counts_q[recover_jseq_i].recoveries, recover_count_i);
+        add_sat_wide(erase_fresh ? '0 : slot_counts_q[erase_jseq_i].erasures, IncW'(erase_count_i));
+    recover_next = add_sat_wide(recover_fresh ? '0 : slot_counts_q[recover_jseq_i].recoveries,
+                                recover_count_i);
     floor_pivot = floor_fresh ? PivotNone : slot_pivot_q[floor_jseq_i];
     pivot_next = (pivot_min_i < floor_pivot) ? pivot_min_i : floor_pivot;
   end
@@ -209,7 +219,7 @@ module vol_mon
   // ---------------------------------------------------------------------------
 
   logic [NumCounters-1:0][TotalW-1:0] total_q;
-  logic [NumCounters-1:0][CntW-1:0] total_inc;
+  logic [NumCounters-1:0][WideCntW-1:0] total_inc;
   logic [Slots-1:0] failed_q;
   logic own_end;
   logic status_fail;
@@ -232,16 +242,16 @@ module vol_mon
   // Add the job's own counts as it ends
   always_comb begin
     total_inc = '0;
-    total_inc[CntJobs] = CntW'(own_end);
-    total_inc[CntErrors] = CntW'((own_end && job_end_i.code != StatusOk) ||
-                                (status_fail && !failed_q[job_end_i.jseq]));
+    total_inc[CntJobs] = WideCntW'(own_end);
+    total_inc[CntErrors] = WideCntW'((own_end && job_end_i.code != StatusOk) ||
+                                    (status_fail && !failed_q[job_end_i.jseq]));
     if (own_end) begin
-      total_inc[CntClips] = end_counts.clips;
-      total_inc[CntClamps] = end_counts.clamps;
-      total_inc[CntFloors] = end_counts.floors;
+      total_inc[CntClips] = WideCntW'(end_counts.clips);
+      total_inc[CntClamps] = WideCntW'(end_counts.clamps);
+      total_inc[CntFloors] = WideCntW'(end_counts.floors);
       total_inc[CntErasures] = end_counts.erasures;
       total_inc[CntRecoveries] = end_counts.recoveries;
-      total_inc[CntWhiten] = end_counts.whiten;
+      total_inc[CntWhiten] = WideCntW'(end_counts.whiten);
     end
   end
 

@@ -91,6 +91,7 @@ package vol_pkg;
   localparam int unsigned OrderW = 2;
   localparam int unsigned LenW = 16;
   localparam int unsigned CntW = 16;
+  localparam int unsigned WideCntW = 32;
   localparam int unsigned CycW = 32;
 
   // ---------------------------------------------------------------------------
@@ -418,12 +419,13 @@ package vol_pkg;
   // Monitor events and job end
   // ---------------------------------------------------------------------------
 
+  // Erasures reach 183,456 and recoveries more in the largest four-layer job
   typedef struct packed {
     logic [CntW-1:0] clips;
     logic [CntW-1:0] clamps;
     logic [CntW-1:0] floors;
-    logic [CntW-1:0] erasures;
-    logic [CntW-1:0] recoveries;
+    logic [WideCntW-1:0] erasures;
+    logic [WideCntW-1:0] recoveries;
     logic [CntW-1:0] whiten;
   } vol_counts_t;
 
@@ -441,13 +443,12 @@ package vol_pkg;
 
   // Status record image, mon to seq, one beat
   typedef struct packed {
-    logic [31:0] reserved;
+    logic [WideCntW-1:0] recoveries;
     logic [CycW-1:0] cycles;
     logic [31:0] worst_pivot;  // U16.8 in bits 23:0
-    logic [15:0] reserved_pad;
+    logic [WideCntW-1:0] erasures;
+    logic [15:0] reserved;
     logic [15:0] whiten;
-    logic [15:0] recoveries;
-    logic [15:0] erasures;
     logic [15:0] floors;
     logic [15:0] clamps;
     logic [15:0] clips;

@@ -8,11 +8,34 @@ import sys
 OFFSET = re.compile(r"localparam logic \[RegAddrW-1:0\] Reg(\w+) = 12'h([0-9A-Fa-f]+);")
 VALUE = re.compile(r"localparam logic \[[^\]]+\] (IdValue|\w+Reset|\w+Min) = (\d+)'([hd])([0-9A-Fa-f_]+);")
 ENUM = re.compile(r"^\s+(Status\w+|Field\w+|Irq\w+|Mod\w+|Mode\w+)\s+= (?:\d+'d)?(\d+),?", re.M)
+WIDTH = re.compile(r"localparam int unsigned (\w+) = (\d+);")
+RECORD = re.compile(r"typedef struct packed \{([^}]*)\} vol_status_rec_t;")
+MEMBER = re.compile(r"logic \[(\w+)(?:-1)?:0\] (\w+);")
 
 
 def snake(name):
     return re.sub(r"(?<=[a-z0-9])(?=[A-Z])|(?<=[A-Z])(?=[A-Z][a-z])|(?<=[a-z])(?=[0-9])", "_",
                   name).upper()
+
+
+def record_fields(source):
+    """Byte offset and size of each status record field, from bit 0 up."""
+    widths = {name: int(value) for name, value in WIDTH.findall(source)}
+    body = RECORD.search(source)
+    if body is None:
+        sys.exit("gen_reg_header: vol_status_rec_t not found")
+    fields = []
+    for msb, name in MEMBER.findall(body.group(1)):
+        bits = widths[msb] if msb in widths else int(msb) + 1
+        fields.append((name, bits))
+    offset = 0
+    placed = []
+    for name, bits in reversed(fields):
+        if bits % 8 or offset % 8:
+            sys.exit(f"gen_reg_header: status record field {name} is not whole bytes")
+        placed.append((name, offset // 8, bits // 8))
+        offset += bits
+    return placed
 
 
 def main():
@@ -37,6 +60,12 @@ def main():
     lines += ["", "/* Codes, fields, interrupt bits, modulations and modes */"]
     for name, value in ENUM.findall(source):
         lines.append(f"#define VOL_{snake(name)} {int(value)}u")
+    lines += ["", "/* Status record fields, byte offset and size */"]
+    for name, offset, size in record_fields(source):
+        if name.startswith("reserved"):
+            continue
+        lines.append(f"#define VOL_REC_{name.upper()}_OFFSET {offset}u")
+        lines.append(f"#define VOL_REC_{name.upper()}_BYTES {size}u")
     lines += [
         "",
         "/* Fields of JOB_SHAPE */",

@@ -96,6 +96,32 @@
 #define VOL_IRQ_ELOG_OVF 2u
 #define VOL_IRQ_PUSH_REFUSED 3u
 
+/* Status record fields, byte offset and size */
+#define VOL_REC_TAG_OFFSET 0u
+#define VOL_REC_TAG_BYTES 2u
+#define VOL_REC_CODE_OFFSET 2u
+#define VOL_REC_CODE_BYTES 1u
+#define VOL_REC_FIELD_OFFSET 3u
+#define VOL_REC_FIELD_BYTES 1u
+#define VOL_REC_EVENTS_OFFSET 4u
+#define VOL_REC_EVENTS_BYTES 2u
+#define VOL_REC_CLIPS_OFFSET 6u
+#define VOL_REC_CLIPS_BYTES 2u
+#define VOL_REC_CLAMPS_OFFSET 8u
+#define VOL_REC_CLAMPS_BYTES 2u
+#define VOL_REC_FLOORS_OFFSET 10u
+#define VOL_REC_FLOORS_BYTES 2u
+#define VOL_REC_WHITEN_OFFSET 12u
+#define VOL_REC_WHITEN_BYTES 2u
+#define VOL_REC_ERASURES_OFFSET 16u
+#define VOL_REC_ERASURES_BYTES 4u
+#define VOL_REC_WORST_PIVOT_OFFSET 20u
+#define VOL_REC_WORST_PIVOT_BYTES 4u
+#define VOL_REC_CYCLES_OFFSET 24u
+#define VOL_REC_CYCLES_BYTES 4u
+#define VOL_REC_RECOVERIES_OFFSET 28u
+#define VOL_REC_RECOVERIES_BYTES 4u
+
 /* Fields of JOB_SHAPE */
 #define VOL_SHAPE_NT(x) ((unsigned)(x) & 0x7u)
 #define VOL_SHAPE_NR(x) (((unsigned)(x) & 0x7u) << 4)
