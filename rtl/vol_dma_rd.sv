@@ -75,7 +75,10 @@ module vol_dma_rd
   logic [NumStreams-1:0] req_grant;
   logic [NumStreams-1:0] fill_valid;
   logic [SlotW-1:0] fill_slot;
-  logic [DataW-1:0] fill_data;
+  logic [NumStreams-1:0] load_valid;
+  logic [NumStreams-1:0][SlotW-1:0] load_slot;
+  logic [NumStreams-1:0] load_grant;
+  logic [DataW-1:0] load_data;
 
   for (genvar k = 0; k < NumStreams; k++) begin : gen_stream
     vol_dma_rd_stream #(
@@ -95,7 +98,10 @@ module vol_dma_rd
         .req_grant_i (req_grant[k]),
         .fill_valid_i(fill_valid[k]),
         .fill_slot_i (fill_slot),
-        .fill_data_i (fill_data),
+        .load_valid_o(load_valid[k]),
+        .load_slot_o (load_slot[k]),
+        .load_grant_i(load_grant[k]),
+        .load_data_i (load_data),
         .rec_valid_o (rec_valid_o[k]),
         .rec_ready_i (rec_ready_i[k]),
         .rec_o       (rec_o[k])
@@ -231,7 +237,6 @@ module vol_dma_rd
   assign burst_end = r_valid_q && beat_q == out_head.len;
   assign out_pop   = burst_end;
   assign fill_slot = out_head.slot + SlotW'(beat_q);
-  assign fill_data = r_data_q;
 
   always_comb begin
     fill_valid = '0;
@@ -253,6 +258,56 @@ module vol_dma_rd
   assign err_jseq_o  = out_head.jseq;
   assign err_addr_o  = {out_head.addr, BeatOffW'(0)};
 
+  // ---------------------------------------------------------------------------
+  // Beat buffer
+  // ---------------------------------------------------------------------------
+
+  logic [StreamW-1:0] load_rr_q;
+  logic [StreamW-1:0] load_pick;
+  logic load_any;
+
+  // Grant the buffer read port round robin
+  always_comb begin
+    load_any  = 1'b0;
+    load_pick = load_rr_q;
+    for (int i = 0; i < NumStreams; i++) begin
+      if (!load_any && load_valid[StreamW'(32'(load_rr_q)+i)]) begin
+        load_any  = 1'b1;
+        load_pick = StreamW'(32'(load_rr_q) + i);
+      end
+    end
+  end
+
+  always_comb begin
+    load_grant = '0;
+    load_grant[load_pick] = load_any;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_rr_q <= '0;
+    end else if (load_any) begin
+      load_rr_q <= load_pick + 1'b1;
+    end
+  end
+
+  // Keep the slots of every stream in one register file, addressed by stream
+  // and slot. A stream asks for a slot only after it has registered the slot's
+  // fill, so a read never meets the write of the same word, and the read data
+  // is taken only in the cycle after the read.
+  vol_ram_1r1w #(
+      .Width(DataW),
+      .Depth(NumStreams * BufBeats)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (r_valid_q),
+      .waddr_i({out_head.stream, fill_slot}),
+      .wdata_i(r_data_q),
+      .re_i   (load_any),
+      .raddr_i({load_pick, load_slot[load_pick]}),
+      .rdata_o(load_data)
+  );
+
 `ifndef SYNTHESIS
   // Check the outstanding limit
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(out_count) <= MaxOut)
@@ -271,6 +326,8 @@ module vol_dma_rd
   // Grant one stream at most
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_grant))
   else $error("vol_dma_rd: more than one stream granted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(load_grant))
+  else $error("vol_dma_rd: more than one buffer read granted");
 `endif
 
 endmodule

@@ -30,7 +30,10 @@ module vol_dma_rd_stream
     input  logic                        req_grant_i,
     input  logic                        fill_valid_i,
     input  logic        [    SlotW-1:0] fill_slot_i,
-    input  logic        [    DataW-1:0] fill_data_i,
+    output logic                        load_valid_o,
+    output logic        [    SlotW-1:0] load_slot_o,
+    input  logic                        load_grant_i,
+    input  logic        [    DataW-1:0] load_data_i,
     output logic                        rec_valid_o,
     input  logic                        rec_ready_i,
     output vol_rd_rec_t                 rec_o
@@ -46,7 +49,6 @@ module vol_dma_rd_stream
   localparam int unsigned CmdCountW = $clog2(CmdDepth + 1);
   localparam int unsigned RecLenW = 6;
   localparam int unsigned EndPosW = BeatOffW + 2;
-  localparam int unsigned HalfW = DataW / 2;
   localparam int unsigned MinBurst = 4;
 
   // Check the bus width of the build
@@ -170,7 +172,6 @@ module vol_dma_rd_stream
   logic [BufBeats-1:0] full_d;
   logic [SlotW-1:0] read_slot_q;
   logic inflight_q;
-  logic [DataW-1:0] read_data;
 
   logic [DataW-1:0] window_q[WinDepth];
   logic [WinPtrW-1:0] win_head_q;
@@ -211,24 +212,10 @@ module vol_dma_rd_stream
     end
   end
 
-  // Read ahead while the window has room
-  assign load = full_q[read_slot_q] && (32'(win_count_q) + 32'(inflight_q) < WinDepth);
-
-  // Split the beat over two register files to stay at 4 kbit each
-  for (genvar half = 0; half < 2; half++) begin : gen_buffer
-    vol_ram_1r1w #(
-        .Width(HalfW),
-        .Depth(BufBeats)
-    ) u_buffer (
-        .clk_i  (clk_i),
-        .we_i   (fill_valid_i),
-        .waddr_i(fill_slot_i),
-        .wdata_i(fill_data_i[half*HalfW+:HalfW]),
-        .re_i   (load),
-        .raddr_i(read_slot_q),
-        .rdata_o(read_data[half*HalfW+:HalfW])
-    );
-  end
+  // Ask for a read of the buffer while the window has room
+  assign load_valid_o = full_q[read_slot_q] && (32'(win_count_q) + 32'(inflight_q) < WinDepth);
+  assign load_slot_o = read_slot_q;
+  assign load = load_valid_o && load_grant_i;
 
   // ---------------------------------------------------------------------------
   // Unpacker
@@ -333,7 +320,7 @@ module vol_dma_rd_stream
 
   always_ff @(posedge clk_i) begin
     if (inflight_q) begin
-      window_q[win_fill_ptr] <= read_data;
+      window_q[win_fill_ptr] <= load_data_i;
     end
   end
 
@@ -400,6 +387,10 @@ module vol_dma_rd_stream
   else $error("vol_dma_rd_stream: buffer overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_beats <= credit_q)
   else $error("vol_dma_rd_stream: slots allocated without credit");
+
+  // Read only a slot that was asked for
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_grant_i |-> load_valid_o)
+  else $error("vol_dma_rd_stream: buffer read granted without a request");
 
   // Fill only empty slots
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_i |-> !full_q[fill_slot_i])

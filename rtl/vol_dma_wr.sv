@@ -53,6 +53,9 @@ module vol_dma_wr
   // full burst waits for its address
   localparam int unsigned BufDepth = 20;
   localparam int unsigned BufCountW = $clog2(BufDepth + 1);
+  localparam int unsigned BufPtrW = $clog2(BufDepth);
+  localparam int unsigned HeadDepth = 2;
+  localparam int unsigned HeadCountW = $clog2(HeadDepth + 1);
 
   typedef struct packed {
     logic [BeatAddrW-1:0] addr;
@@ -137,7 +140,8 @@ module vol_dma_wr
 
   logic buf_full;
   logic buf_empty;
-  logic [BufCountW-1:0] buf_count;
+  logic [BufCountW-1:0] buf_count_q;
+  logic buf_push;
   logic buf_pop;
   wbeat_t buf_push_data;
   wbeat_t buf_head;
@@ -200,24 +204,99 @@ module vol_dma_wr
   // Buffer LLR beats. A burst is issued only once all of its beats are here, so that a status
   // write never waits behind a burst whose data has not been detected yet.
   assign buf_push_data = '{data: beat_i.data, strb: beat_i.strb, last: beat_i.last};
-  assign beat_ready_o  = !buf_full;
+  assign buf_push = beat_valid_i && beat_ready_o;
+  assign beat_ready_o = !buf_full;
+  assign buf_full = buf_count_q == BufCountW'(BufDepth);
+
+  // Count beats in the RAM, in its read stage and at the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_count_q <= '0;
+    end else begin
+      buf_count_q <= buf_count_q + BufCountW'(buf_push) - BufCountW'(buf_pop);
+    end
+  end
+
+  logic [BufPtrW-1:0] ram_write_q;
+  logic [BufPtrW-1:0] ram_read_q;
+  logic [BufCountW-1:0] ram_count_q;
+  logic ram_pending_q;
+  logic ram_push;
+  logic ram_read;
+  wbeat_t ram_data;
+
+  logic head_bypass;
+  logic head_push;
+  logic head_full;
+  logic [HeadCountW-1:0] head_count;
+  wbeat_t head_push_data;
+
+  // Wrap the RAM pointers at the buffer depth
+  function automatic logic [BufPtrW-1:0] next_buf_ptr(logic [BufPtrW-1:0] ptr);
+    return (32'(ptr) == BufDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Send a beat straight to the head while no older beat is in the RAM or its read stage
+  assign head_bypass = buf_push && ram_count_q == '0 && !ram_pending_q && (!head_full || buf_pop);
+  assign ram_push = buf_push && !head_bypass;
+
+  // Read ahead whenever the head has room for the beat in the next cycle
+  assign ram_read = ram_count_q != '0
+                    && 32'(head_count) + 32'(ram_pending_q) < HeadDepth + 32'(buf_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_write_q   <= '0;
+      ram_read_q    <= '0;
+      ram_count_q   <= '0;
+      ram_pending_q <= 1'b0;
+    end else begin
+      if (ram_push) begin
+        ram_write_q <= next_buf_ptr(ram_write_q);
+      end
+      if (ram_read) begin
+        ram_read_q <= next_buf_ptr(ram_read_q);
+      end
+      ram_count_q   <= ram_count_q + BufCountW'(ram_push) - BufCountW'(ram_read);
+      ram_pending_q <= ram_read;
+    end
+  end
+
+  // Keep the beats in a register file macro. The RAM never reads the entry
+  // being written, because a read needs an entry counted a cycle earlier.
+  vol_ram_1r1w #(
+      .Width($bits(wbeat_t)),
+      .Depth(BufDepth)
+  ) u_beat_ram (
+      .clk_i  (clk_i),
+      .we_i   (ram_push),
+      .waddr_i(ram_write_q),
+      .wdata_i(buf_push_data),
+      .re_i   (ram_read),
+      .raddr_i(ram_read_q),
+      .rdata_o(ram_data)
+  );
+
+  // Hold the next two beats in registers for the W engine
+  assign head_push = head_bypass || ram_pending_q;
+  assign head_push_data = ram_pending_q ? ram_data : buf_push_data;
 
   vol_dma_fifo #(
-      .Depth (BufDepth),
+      .Depth (HeadDepth),
       .data_t(wbeat_t)
-  ) u_beat_fifo (
+  ) u_head_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (beat_valid_i && beat_ready_o),
-      .data_i (buf_push_data),
+      .push_i (head_push),
+      .data_i (head_push_data),
       .pop_i  (buf_pop),
       .data_o (buf_head),
       .empty_o(buf_empty),
-      .full_o (buf_full),
-      .count_o(buf_count)
+      .full_o (head_full),
+      .count_o(head_count)
   );
 
-  assign unclaimed = buf_count - claimed_q;
+  assign unclaimed = buf_count_q - claimed_q;
 
   // Drop LLR bursts of a poisoned job but still send its status write
   assign drop = poison_i[cmd_jseq_q];
@@ -558,10 +637,15 @@ module vol_dma_wr
   else $error("vol_dma_wr: beat last flag does not match the command length");
 
   // Issue a burst only over beats already buffered
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed_q <= buf_count)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed_q <= buf_count_q)
   else $error("vol_dma_wr: burst issued ahead of its beats");
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_pop |-> claimed_q != '0)
   else $error("vol_dma_wr: beat taken for no issued burst");
+
+  // Check the beat RAM against the buffer count
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(ram_count_q) + 32'(ram_pending_q) + 32'(head_count) == 32'(buf_count_q))
+  else $error("vol_dma_wr: beat RAM, read stage and head do not add up to the buffer count");
 
   // Issue a status burst only with its beat
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_issue |-> status_valid_q)

@@ -9,11 +9,12 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D VOL_FORMAL vol_pkg.sv vol_dma_fifo.sv vol_dma_wr.sv vol_dma_wr_props.sv --top vol_dma_wr
+read_slang -D SYNTHESIS -D VOL_FORMAL vol_pkg.sv vol_ram_1r1w.sv vol_dma_fifo.sv vol_dma_wr.sv vol_dma_wr_props.sv --top vol_dma_wr
 prep -top vol_dma_wr
 
 [files]
 rtl/vol_pkg.sv
+rtl/vol_ram_1r1w.sv
 rtl/vol_dma_fifo.sv
 rtl/vol_dma_wr.sv
 dv/formal/vol_dma_wr_props.sv
