@@ -8,9 +8,9 @@ SYNTH_SDC ?= syn/vol.sdc
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PATHS ?= 20
 
-# Largest array built from registers. The write path's beat buffer holds 20
-# beats of 289 bits (5,780) in registers, above the tool's default of 4,096.
-SYNTH_MEMORY_BITS ?= 6144
+# Largest array built from registers, the tool's default. Larger stores sit
+# behind the RAM wrappers, which place macros above this size.
+SYNTH_MEMORY_BITS ?= 4096
 
 # Lines of the log that the console shows
 SYNTH_SHOW := '^(synth:|ERROR|Note: \[FLOW-04[0-2]|cells |registers |area |worst slack)'
