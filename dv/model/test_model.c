@@ -92,6 +92,17 @@ static void wr_cplx(uint64_t addr, int re, int im)
   wr16(addr + 2, im);
 }
 
+/* Little-endian field of the expected status record */
+static long long status_word(int offset, int bytes)
+{
+  long long v = 0;
+  int i;
+  for (i = bytes - 1; i >= 0; i--) {
+    v = (v << 8) | vol_exp_rd(STATUS_BASE + (uint64_t)(offset + i));
+  }
+  return v;
+}
+
 /* Group record with one covariance value on every antenna and zero exponents except e_r */
 static void put_group(int group, int cov, int e_h, int e_r)
 {
@@ -1352,12 +1363,28 @@ static void test_trellis_job(void)
   a.nsym = 1;
   {
     int code = trellis_job(&a, 4, 1, 1, 8.0, h, y);
-    int recoveries = vol_exp_rd(STATUS_BASE + 14) | (vol_exp_rd(STATUS_BASE + 15) << 8);
+    int recoveries = status_word(VOL_REC_RECOVERIES, 4);
     int events = vol_exp_rd(STATUS_BASE + 4);
     snprintf(what, sizeof(what), "4x4 16-QAM U=4 P=1 purge 1: code %d, RECOVERIES %d, events 0x%02x", code,
              recoveries, events);
     check(code == VOL_STATUS_OK && recoveries > 0 && recoveries == vol_model_last_count(VOL_COUNT_RECOVERIES) &&
               (events & 0x10) != 0,
+          what);
+    printf("  %s\n", what);
+  }
+
+  /* Count recoveries past 16 bits, where the 16-bit fields saturate */
+  a.mod = 3;
+  a.nsc = 48;
+  a.nsym = 2;
+  {
+    int code = trellis_job(&a, 1, 1, 1, 20.0, h, y);
+    long long recoveries = status_word(VOL_REC_RECOVERIES, 4);
+    snprintf(what, sizeof(what), "4x4 256-QAM U=1 P=1 purge 1, 96 REs: RECOVERIES %lld, bytes 14-15 %02x %02x", recoveries,
+             vol_exp_rd(STATUS_BASE + 14), vol_exp_rd(STATUS_BASE + 15));
+    check(code == VOL_STATUS_OK && recoveries > 0xFFFF && recoveries == vol_model_last_count(VOL_COUNT_RECOVERIES) &&
+              vol_exp_rd(STATUS_BASE + 14) == 0 && vol_exp_rd(STATUS_BASE + 15) == 0 &&
+              (vol_exp_rd(STATUS_BASE + 4) & 0x10) != 0,
           what);
     printf("  %s\n", what);
   }
@@ -2590,11 +2617,11 @@ static void test_whiten_job(void)
     wr_cplx(GRP_BASE + 64 + 8 + 4 * 3, 30000, 30000);
     vol_model_job(a.tag, shape_word(&a), 0, size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE,
                   LLR_BASE, a.status_addr, 0, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
-    snprintf(what, sizeof(what), "indefinite second group: WHITEN %d, EVENTS %02x, status bytes 16-17 %02x %02x",
-             vol_model_last_count(VOL_COUNT_WHITEN), vol_exp_rd(STATUS_BASE + 4), vol_exp_rd(STATUS_BASE + 16),
-             vol_exp_rd(STATUS_BASE + 17));
+    snprintf(what, sizeof(what), "indefinite second group: WHITEN %d, EVENTS %02x, status bytes 12-13 %02x %02x",
+             vol_model_last_count(VOL_COUNT_WHITEN), vol_exp_rd(STATUS_BASE + 4),
+             vol_exp_rd(STATUS_BASE + VOL_REC_WHITEN), vol_exp_rd(STATUS_BASE + VOL_REC_WHITEN + 1));
     check(vol_model_last_count(VOL_COUNT_WHITEN) == 1 && (vol_exp_rd(STATUS_BASE + 4) & 0x40) &&
-              vol_exp_rd(STATUS_BASE + 16) == 1 && vol_exp_rd(STATUS_BASE + 17) == 0,
+              status_word(VOL_REC_WHITEN, 2) == 1,
           what);
     printf("  %s\n", what);
   }

@@ -155,6 +155,12 @@ static void put16(uint8_t *rec, int at, int64_t v)
   rec[at + 1] = (uint8_t)((v >> 8) & 0xFF);
 }
 
+static void put32(uint8_t *rec, int at, int64_t v)
+{
+  put16(rec, at, v & 0xFFFF);
+  put16(rec, at + 2, (v >> 16) & 0xFFFF);
+}
+
 static void write_status(const vol_job_t *job, int code, int field)
 {
   uint8_t rec[32];
@@ -177,16 +183,17 @@ static void write_status(const vol_job_t *job, int code, int field)
   rec[2] = (uint8_t)code;
   rec[3] = (uint8_t)field;
   put16(rec, 4, events);
-  for (i = 0; i < 6; i++) {
-    put16(rec, 6 + 2 * i, last_count[i]);
-  }
-  rec[20] = (uint8_t)(last_count[VOL_COUNT_WORST_PIVOT] & 0xFF);
-  rec[21] = (uint8_t)((last_count[VOL_COUNT_WORST_PIVOT] >> 8) & 0xFF);
-  rec[22] = (uint8_t)((last_count[VOL_COUNT_WORST_PIVOT] >> 16) & 0xFF);
+  put16(rec, VOL_REC_CLIPS, last_count[VOL_COUNT_CLIPS]);
+  put16(rec, VOL_REC_CLAMPS, last_count[VOL_COUNT_CLAMPS]);
+  put16(rec, VOL_REC_FLOORS, last_count[VOL_COUNT_FLOORS]);
+  put16(rec, VOL_REC_WHITEN, last_count[VOL_COUNT_WHITEN]);
+  put32(rec, VOL_REC_ERASURES, last_count[VOL_COUNT_ERASURES]);
+  put32(rec, VOL_REC_WORST_PIVOT, last_count[VOL_COUNT_WORST_PIVOT]);
+  put32(rec, VOL_REC_RECOVERIES, last_count[VOL_COUNT_RECOVERIES]);
 
   /* Leave the cycle count out, because it comes from the design's schedule */
   for (i = 0; i < 32; i++) {
-    if (i < 24 || i >= 28) {
+    if (i < VOL_REC_CYCLES || i >= VOL_REC_CYCLES + 4) {
       vol_exp_wr(job->status_addr + i, rec[i]);
     }
   }
@@ -194,9 +201,11 @@ static void write_status(const vol_job_t *job, int code, int field)
 
 static void count(int which, int64_t n)
 {
+  int64_t limit = (which == VOL_COUNT_ERASURES || which == VOL_COUNT_RECOVERIES) ? 0xFFFFFFFFLL : 0xFFFF;
+
   last_count[which] += n;
-  if (last_count[which] > 0xFFFF) {
-    last_count[which] = 0xFFFF;
+  if (last_count[which] > limit) {
+    last_count[which] = limit;
   }
 }
 

@@ -39,6 +39,17 @@ extern "C" {
 #define VOL_COUNT_WHITEN 5
 #define VOL_COUNT_WORST_PIVOT 6
 
+/* Byte offsets of the status record fields. CLIPS, CLAMPS, FLOORS and WHITEN
+   take 16 bits and saturate at 0xFFFF, ERASURES and RECOVERIES take 32 bits. */
+#define VOL_REC_CLIPS 6
+#define VOL_REC_CLAMPS 8
+#define VOL_REC_FLOORS 10
+#define VOL_REC_WHITEN 12
+#define VOL_REC_ERASURES 16
+#define VOL_REC_WORST_PIVOT 20
+#define VOL_REC_CYCLES 24
+#define VOL_REC_RECOVERIES 28
+
 /* Complex integer, each part holding the stated fixed-point format */
 typedef struct {
   int64_t re;
