@@ -460,8 +460,8 @@ module tb
     int differ = 0;
     string first = "";
     tag = status_byte(job, 0) | (status_byte(job, 1) << 8);
-    job.cycles = status_byte(job, 24) | (status_byte(job, 25) << 8) | (status_byte(job, 26) << 16) |
-        (status_byte(job, 27) << 24);
+    job.cycles = status_byte(job, StatusCycles) | (status_byte(job, StatusCycles + 1) << 8) |
+        (status_byte(job, StatusCycles + 2) << 16) | (status_byte(job, StatusCycles + 3) << 24);
     check(group, tag == (job.tag & 'hFFFF) && status_byte(job, 2) == job.exp_code && status_byte(
           job, 3) == job.exp_field, $sformatf(
           "status of %s: tag %0d code %0d field %0d, expected %0d/%0d/%0d",
@@ -477,10 +477,8 @@ module tb
           job.exp_code,
           job.exp_field
           ));
-    check(group, status_byte(job, 18) == 0 && status_byte(job, 19) == 0 && status_byte(job, 23
-          ) == 0 && status_byte(job, 28) == 0 && status_byte(job, 29) == 0 && status_byte(job, 30
-          ) == 0 && status_byte(job, 31) == 0, $sformatf(
-          "tag %0d: reserved status bytes not zero", job.tag));
+    check(group, status_byte(job, 14) == 0 && status_byte(job, 15) == 0 && status_byte(job, 23
+          ) == 0, $sformatf("tag %0d: reserved status bytes not zero", job.tag));
     if (job.exp_code == 1) begin
       check(group, job.cycles == 0, $sformatf(
             "tag %0d: malformed job reports %0d cycles", job.tag, job.cycles));
@@ -492,7 +490,7 @@ module tb
     if (compare_model) begin
       for (int i = 0; i < 32; i++) begin
         int expected = vol_exp_rd(job.status_addr + longint'(i));
-        if (i >= 24 && i < 28) continue;
+        if (i >= StatusCycles && i < StatusCycles + 4) continue;
         if (expected < 0 || expected != status_byte(job, i)) begin
           if (differ == 0) begin
             first = $sformatf("byte %0d is %h, expected %0d", i, status_byte(job, i), expected);

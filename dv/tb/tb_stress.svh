@@ -120,14 +120,14 @@
   // Check that the model saw the event that the case is meant to cause
   function automatic void check_hostile_effect(vol_tb_job job, hostile_e kind);
     /*verilator no_inline_task*/
-    int clips = model_status_word(job, 6);
-    int clamps = model_status_word(job, 8);
-    int floors = model_status_word(job, 10);
-    int recoveries = model_status_word(job, 14);
+    longint clips = model_status_word(job, StatusClips);
+    longint clamps = model_status_word(job, StatusClamps);
+    longint floors = model_status_word(job, StatusFloors);
+    longint recoveries = model_recoveries(job);
     $display(
         "[%0d] tag %0d %s: model counts %0d clips, %0d clamps, %0d floors, %0d erasures, %0d recoveries, worst pivot %0d",
-        cycle, job.tag, kind.name(), clips, clamps, floors, model_status_word(job, 12), recoveries,
-        model_status_word(job, 20) | (model_status_word(job, 22) << 16));
+        cycle, job.tag, kind.name(), clips, clamps, floors, model_status_field(job, StatusErasures, 4),
+        recoveries, model_status_field(job, StatusWorstPivot, 3));
     if (kind == HostileZeroNoise || kind == HostileCombined) begin
       check(group, clamps == job.num_groups(), $sformatf(
             "%s: the model clamps %0d of %0d groups", job.describe(), clamps, job.num_groups()));
@@ -158,7 +158,7 @@
     expect_reg(RegCntErrors, 0, "CNT_ERRORS");
     foreach (names[i]) begin
       longint total = 0;
-      foreach (jobs[j]) total += model_status_word(jobs[j], 6 + 2 * i);
+      foreach (jobs[j]) total += model_status_field(jobs[j], CounterOffsets[i], CounterBytes[i]);
       apb_read(RegCntClips + 12'(4 * i), data);
       check(group, longint'(data) == total, $sformatf(
             "CNT_%s reads %0d, the model's job records add to %0d", names[i], data, total));
@@ -207,7 +207,7 @@
           for (int tries = 0; tries < 4; tries++) begin
             hostile_fill(jobs[i], kinds[i]);
             model_job(jobs[i]);
-            if (model_status_word(jobs[i], 14) > 0) break;
+            if (model_recoveries(jobs[i]) > 0) break;
           end
         end else begin
           hostile_fill(jobs[i], kinds[i]);

@@ -6,11 +6,24 @@
     gen.lanes = int'(Layout ? VolCfgLayout.lanes : VolCfgDefault.lanes);
   endfunction
 
-  // Expected per-job counter of the model's status record
-  function automatic int model_status_word(vol_tb_job job, int offset);
+  // Expected field of the model's status record, little endian
+  function automatic longint model_status_field(vol_tb_job job, int offset, int bytes);
     /*verilator no_inline_task*/
-    return (vol_exp_rd(job.status_addr + 64'(offset)) & 'hFF) |
-        ((vol_exp_rd(job.status_addr + 64'(offset + 1)) & 'hFF) << 8);
+    longint value = 0;
+    for (int i = bytes - 1; i >= 0; i--) begin
+      value = (value << 8) | longint'(vol_exp_rd(job.status_addr + 64'(offset + i)) & 'hFF);
+    end
+    return value;
+  endfunction
+
+  function automatic longint model_status_word(vol_tb_job job, int offset);
+    /*verilator no_inline_task*/
+    return model_status_field(job, offset, 2);
+  endfunction
+
+  function automatic longint model_recoveries(vol_tb_job job);
+    /*verilator no_inline_task*/
+    return model_status_field(job, StatusRecoveries, 4);
   endfunction
 
   // Sum the model's RECOVERIES of the jobs
@@ -18,7 +31,7 @@
     /*verilator no_inline_task*/
     longint total = 0;
     foreach (jobs[i]) begin
-      if (jobs[i].exp_code == 0) total += model_status_word(jobs[i], 14);
+      if (jobs[i].exp_code == 0) total += model_recoveries(jobs[i]);
     end
     return total;
   endfunction
@@ -201,12 +214,12 @@
       $display("[%0d] push %s", cycle, job.describe());
       submit(job);
       jobs.push_back(job);
-      check(group, model_status_word(job, 14) > 0, $sformatf(
+      check(group, model_recoveries(job) > 0, $sformatf(
             "%s: the model reports no recovery, so the job does not test one", job.describe()));
       check(group, clipped_llrs(job, 1) == 0, $sformatf(
             "%s: %0d model LLRs clip at scale 1/16", job.describe(), clipped_llrs(job, 1)));
       $display("[%0d] tag %0d: the model reports %0d recoveries", cycle, job.tag,
-               model_status_word(job, 14));
+               model_recoveries(job));
     end
     wait_jobs();
     if (hung) return;

@@ -63,10 +63,10 @@
 
     // Sum the model's status records
     foreach (done[i]) begin
-      int whiten = model_status_word(done[i], 16);
+      longint whiten = model_status_word(done[i], StatusWhiten);
       whiten_total += whiten;
       if (whiten > 0) whiten_jobs++;
-      if (model_status_word(done[i], 8) > 0) clamped_jobs++;
+      if (model_status_word(done[i], StatusClamps) > 0) clamped_jobs++;
     end
     apb_read(RegCntWhiten, data);
     $display("[%0d] CNT_WHITEN %0d, model %0d, %0d jobs with a floored pivot, %0d with a clamp", cycle,

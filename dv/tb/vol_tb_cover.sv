@@ -93,7 +93,7 @@ module vol_tb_cover
   logic        [  7:0] end_code;
   logic        [  7:0] end_field;
   logic        [ 15:0] end_events;
-  logic                end_saturated;
+  logic                end_recoveries_wide;
   logic                status_error = 1'b0;
   logic                elog_valid = 1'b0;
   logic        [  7:0] elog_code;
@@ -133,14 +133,12 @@ module vol_tb_cover
 
   // Decode a status record and pair it with its descriptor
   task automatic note_status(job_t job, logic [255:0] data);
-    logic saturated = 1'b0;
-    for (int i = 3; i < 9; i++) if (data[16*i+:16] == 16'hFFFF) saturated = 1'b1;
     end_valid <= 1'b1;
     end_job <= job;
     end_code <= data[23:16];
     end_field <= data[31:24];
     end_events <= data[47:32];
-    end_saturated <= saturated;
+    end_recoveries_wide <= data[224+:32] > 32'hFFFF;
   endtask
 
   always @(posedge clk_i) begin
@@ -354,7 +352,7 @@ module vol_tb_cover
   int unsigned hit_field[NumFields + 1];
   int unsigned hit_event[NumEvents];
   int unsigned hit_status_error;
-  int unsigned hit_job_saturated;
+  int unsigned hit_recoveries_wide;
 
   for (genvar c = 0; c < NumCodes; c++) begin : g_code
     c_code :
@@ -375,8 +373,8 @@ module vol_tb_cover
 
   c_status_error :
   cover property (@(posedge clk_i) status_error) hit_status_error++;
-  c_job_saturated :
-  cover property (@(posedge clk_i) end_valid && end_saturated) hit_job_saturated++;
+  c_recoveries_wide :
+  cover property (@(posedge clk_i) end_valid && end_recoveries_wide) hit_recoveries_wide++;
 
   // ---------------------------------------------------------------------------
   // Noise covariance of the group records
@@ -568,7 +566,7 @@ module vol_tb_cover
       report("status_error", hit_status_error);
       for (int f = 1; f <= NumFields; f++) report($sformatf("field[%0d]", f), hit_field[f]);
       for (int e = 0; e < NumEvents; e++) report($sformatf("event[%0d]", e), hit_event[e]);
-      report("job_saturated", hit_job_saturated);
+      report("recoveries_wide", hit_recoveries_wide);
       report("noise_white", hit_noise_white);
       report("noise_correlated", hit_noise_correlated);
       report("noise_zero", hit_noise_zero);

@@ -438,6 +438,31 @@ package vol_tb_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Status record
+  // ---------------------------------------------------------------------------
+
+  // Byte offsets of the per-job fields
+  localparam int StatusClips = 6;
+  localparam int StatusClamps = 8;
+  localparam int StatusFloors = 10;
+  localparam int StatusWhiten = 12;
+  localparam int StatusErasures = 16;
+  localparam int StatusWorstPivot = 20;
+  localparam int StatusCycles = 24;
+  localparam int StatusRecoveries = 28;
+
+  // Per-job counters in the order of the CNT_ registers from CNT_CLIPS on
+  localparam int CounterOffsets[6] = '{
+      StatusClips,
+      StatusClamps,
+      StatusFloors,
+      StatusErasures,
+      StatusRecoveries,
+      StatusWhiten
+  };
+  localparam int CounterBytes[6] = '{2, 2, 2, 4, 4, 2};
+
+  // ---------------------------------------------------------------------------
   // Constellation, TS 38.211 section 5.1
   // ---------------------------------------------------------------------------
 
