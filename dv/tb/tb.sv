@@ -897,23 +897,29 @@ module tb
     job.decode();
   endfunction
 
-  task automatic test_malformed(input int rounds);
+  // Sweep every descriptor check once, then break random fields, one or two to a job
+  task automatic test_malformed(input int random_rounds);
     /*verilator no_inline_task*/
     group = "tb_malformed";
     $display("[%0d] malformed descriptors between good jobs", cycle);
     set_mem_random(70, 40);
     reset_all();
     start_block();
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; round < 18 + random_rounds; round++) begin
       vol_tb_job first = gen.random_exact(96);
       vol_tb_job bad = gen.random_exact(96);
       vol_tb_job last = gen.random_exact(96);
-      int field = (round < 18) ? 1 + (round * 7 + gen.rng.range(0, 17)) % 18 : gen.rng.range(1, 18);
+      bit sweep = round < 18;
+      int field = sweep ? round + 1 : gen.rng.range(1, 18);
       gen.place(first);
       gen.fill(first);
       gen.place(bad);
       break_field(bad, field);
-      if (gen.rng.chance(25)) break_field(bad, gen.rng.range(1, 18));
+      if (!sweep && gen.rng.chance(25)) break_field(bad, gen.rng.range(1, 18));
+      if (sweep) begin
+        check(group, bad.check_field() == field, $sformatf(
+              "breaking field %0d makes check %0d fail first", field, bad.check_field()));
+      end
       gen.place(last);
       gen.fill(last);
       $display("[%0d] good tag %0d, malformed tag %0d (field %0d), good tag %0d", cycle, first.tag,
@@ -2041,7 +2047,7 @@ module tb
     if (selected("regs")) test_regs();
     if (selected("exact")) test_exact_random(job_count);
     if (selected("stream")) test_stream(4);
-    if (selected("malformed")) test_malformed(3);
+    if (selected("malformed")) test_malformed(6);
     if (selected("bus_error")) test_bus_error();
     if (selected("reset")) test_reset();
     if (selected("invariant")) test_invariant();
