@@ -18,18 +18,19 @@
       CovNearSingular: return "near-singular";
       CovIndefinite: return "not positive definite";
       CovZero: return "zero";
+      CovWhite: return "diagonal";
       default: return "white";
     endcase
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Correlated, near-singular, indefinite and zero covariances in every mode
+  // Correlated, near-singular, indefinite, zero and diagonal covariances in every mode
   // ---------------------------------------------------------------------------
 
   // Every kind in every mode, two jobs to a batch, then the counters against the model
   task automatic test_whiten_run(input int count, input int unsigned cov_load);
     /*verilator no_inline_task*/
-    vol_tb_cov_e kinds[4] = '{CovCorrelated, CovNearSingular, CovIndefinite, CovZero};
+    vol_tb_cov_e kinds[5] = '{CovCorrelated, CovNearSingular, CovIndefinite, CovZero, CovWhite};
     vol_tb_job done[$];
     vol_tb_job batch[$];
     logic [31:0] data;
@@ -44,11 +45,11 @@
                 gen.rng.range(0, 3));
     start_block();
     for (int i = 0; i < count && !hung; i++) begin
-      vol_tb_job job = whiten_job((i / 4) % 3);
-      gen.cov_kind = kinds[i%4];
+      vol_tb_job job = whiten_job((i / 5) % 3);
+      gen.cov_kind = kinds[i%5];
       gen.place(job);
       gen.fill(job);
-      $display("[%0d] push %s, %s covariance", cycle, job.describe(), cov_name(kinds[i%4]));
+      $display("[%0d] push %s, %s covariance", cycle, job.describe(), cov_name(kinds[i%5]));
       submit(job);
       batch.push_back(job);
       done.push_back(job);

@@ -490,7 +490,8 @@ package vol_tb_pkg;
     CovCorrelated,
     CovNearSingular,
     CovIndefinite,
-    CovZero
+    CovZero,
+    CovWhite
   } vol_tb_cov_e;
 
   // Lower Cholesky factor of a Hermitian positive definite matrix
@@ -827,6 +828,16 @@ package vol_tb_pkg;
             put16(base + 8 + longint'(4 * i), rng.range(-200, 200));
             put16(base + 10 + longint'(4 * i), rng.range(-200, 200));
           end
+        end else if (cov_kind == CovWhite) begin
+          int diag = int'(r_mant);
+          if (diag > 65535) diag = 65535;
+          if (diag < 1) diag = 1;
+
+          // Write one diagonal value to the job's antennas and clear every off-diagonal entry
+          for (int r = 0; r < 4; r++) begin
+            put16(base + longint'(2 * r), (r < job.nr) ? diag : rng.range(0, 65535));
+          end
+          for (int i = 0; i < 24; i++) vol_mem_wr(base + 8 + longint'(i), 8'h0);
         end else begin
           real r_re[4][4];
           real r_im[4][4];
@@ -917,7 +928,7 @@ package vol_tb_pkg;
             real y_im = $sqrt(sigma2) * z_im[r];
             int offset = (re * job.nr + r) * 4;
             longint unsigned addr = job.y_addr + 64'(offset);
-            if (cov_kind != CovPlain && cov_kind != CovZero) begin
+            if (cov_kind != CovPlain && cov_kind != CovZero && cov_kind != CovWhite) begin
               y_re = 0.0;
               y_im = 0.0;
               for (int k = 0; k <= r; k++) begin
