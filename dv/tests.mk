@@ -106,6 +106,10 @@ $(eval $(call top_test,tb_whiten,$$(SEED),+test=whiten))
 $(eval $(call top_test,tb_stress,$$(SEED),+test=stress))
 $(eval $(call top_test,tb_faults,$$(SEED),+test=faults))
 
+# Densest shape in every mode back to back, and recoveries past 16 bits
+$(eval $(call top_test,tb_dense,$$(SEED),+test=dense))
+$(eval $(call top_test,tb_recoveries_wide,$$(SEED),+test=recoveries_wide))
+
 # Deliberate test bugs of dv/mutants/mutants.csv, each against its own test
 test-mutants: $(LOGS)/expected.txt
 	$(call run_test,mutants,$(PYTHON) scripts/mutants.py --build $(abspath $(BUILD))/mutants run \
@@ -145,6 +149,7 @@ $(eval $(call top_test_verilator,linear,$$(SEED),+test=linear))
 $(eval $(call top_test_verilator,whiten,$$(SEED),+test=whiten))
 $(eval $(call top_test_verilator,stress,$$(SEED),+test=stress))
 $(eval $(call top_test_verilator,faults,$$(SEED),+test=faults))
+$(eval $(call top_test_verilator,dense,$$(SEED),+test=dense))
 
 test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-short-streams t-tb-outer-points t-tb-malformed-timing \
 	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \

@@ -81,6 +81,12 @@ module tb
     end
   end
 
+  // Note the most read bursts outstanding at the memory
+  int unsigned reads_peak = 0;
+  always @(posedge clk) begin
+    if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
+  end
+
   // Note the first interrupt after each status write response
   longint unsigned irq_after_status = 0;
   always @(posedge clk) begin
@@ -2009,6 +2015,7 @@ module tb
   `include "dv/tb/tb_stress.svh"
   `include "dv/tb/tb_linear.svh"
   `include "dv/tb/tb_whiten.svh"
+  `include "dv/tb/tb_dense.svh"
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -2071,6 +2078,8 @@ module tb
     if (selected("faults")) test_faults();
     if (selected("linear")) test_linear(job_count);
     if (selected("whiten")) test_whiten(job_count);
+    if (selected("dense")) test_dense(4 * job_count);
+    if (selected("recoveries_wide")) test_recoveries_wide();
 
     group = "tb_bus_model";
     check(group, protocol_errors == 0, $sformatf(
