@@ -84,6 +84,8 @@
     vol_tb_job done[$];
     dense_e previous = DenseLinear4;
     int groups = 0;
+    int last_mode[2] = '{-1, -1};
+    int mode_changes[2] = '{0, 0};
     group = "tb_dense";
     trellis_lanes();
     $display("[%0d] dense jobs of every mode back to back, NSYM 1, one estimate per subcarrier",
@@ -107,8 +109,20 @@
     if (hung) return;
     $display("[%0d] at most %0d read bursts outstanding at the long latency", cycle, reads_peak);
 
-    foreach (done[i]) groups += done[i].num_groups();
-    $display("[%0d] %0d dense jobs, %0d groups, every LLR checked", cycle, done.size(), groups);
+    // Count the mode changes that each factor-buffer half sees, from the groups since reset
+    foreach (done[i]) begin
+      for (int g = 0; g < done[i].num_groups(); g++) begin
+        int half = groups % 2;
+        if (last_mode[half] >= 0 && last_mode[half] != done[i].mode) mode_changes[half]++;
+        last_mode[half] = done[i].mode;
+        groups++;
+      end
+    end
+    $display("[%0d] %0d dense jobs, %0d groups, %0d and %0d mode changes in the two halves", cycle,
+             done.size(), groups, mode_changes[0], mode_changes[1]);
+    check(group, mode_changes[0] > 0 && mode_changes[1] > 0, $sformatf(
+          "the halves see %0d and %0d mode changes, so the stream misses a case", mode_changes[0],
+          mode_changes[1]));
     expect_reg(RegCntJobs, done.size(), "CNT_JOBS");
     expect_irq(4'h1);
   endtask
