@@ -81,6 +81,12 @@ module tb
     end
   end
 
+  // Note the most read bursts outstanding at the memory
+  int unsigned reads_peak = 0;
+  always @(posedge clk) begin
+    if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
+  end
+
   // Note the first interrupt after each status write response
   longint unsigned irq_after_status = 0;
   always @(posedge clk) begin
@@ -460,8 +466,8 @@ module tb
     int differ = 0;
     string first = "";
     tag = status_byte(job, 0) | (status_byte(job, 1) << 8);
-    job.cycles = status_byte(job, 24) | (status_byte(job, 25) << 8) | (status_byte(job, 26) << 16) |
-        (status_byte(job, 27) << 24);
+    job.cycles = status_byte(job, StatusCycles) | (status_byte(job, StatusCycles + 1) << 8) |
+        (status_byte(job, StatusCycles + 2) << 16) | (status_byte(job, StatusCycles + 3) << 24);
     check(group, tag == (job.tag & 'hFFFF) && status_byte(job, 2) == job.exp_code && status_byte(
           job, 3) == job.exp_field, $sformatf(
           "status of %s: tag %0d code %0d field %0d, expected %0d/%0d/%0d",
@@ -477,10 +483,8 @@ module tb
           job.exp_code,
           job.exp_field
           ));
-    check(group, status_byte(job, 18) == 0 && status_byte(job, 19) == 0 && status_byte(job, 23
-          ) == 0 && status_byte(job, 28) == 0 && status_byte(job, 29) == 0 && status_byte(job, 30
-          ) == 0 && status_byte(job, 31) == 0, $sformatf(
-          "tag %0d: reserved status bytes not zero", job.tag));
+    check(group, status_byte(job, 14) == 0 && status_byte(job, 15) == 0 && status_byte(job, 23
+          ) == 0, $sformatf("tag %0d: reserved status bytes not zero", job.tag));
     if (job.exp_code == 1) begin
       check(group, job.cycles == 0, $sformatf(
             "tag %0d: malformed job reports %0d cycles", job.tag, job.cycles));
@@ -492,7 +496,7 @@ module tb
     if (compare_model) begin
       for (int i = 0; i < 32; i++) begin
         int expected = vol_exp_rd(job.status_addr + longint'(i));
-        if (i >= 24 && i < 28) continue;
+        if (i >= StatusCycles && i < StatusCycles + 4) continue;
         if (expected < 0 || expected != status_byte(job, i)) begin
           if (differ == 0) begin
             first = $sformatf("byte %0d is %h, expected %0d", i, status_byte(job, i), expected);
@@ -899,23 +903,29 @@ module tb
     job.decode();
   endfunction
 
-  task automatic test_malformed(input int rounds);
+  // Sweep every descriptor check once, then break random fields, one or two to a job
+  task automatic test_malformed(input int random_rounds);
     /*verilator no_inline_task*/
     group = "tb_malformed";
     $display("[%0d] malformed descriptors between good jobs", cycle);
     set_mem_random(70, 40);
     reset_all();
     start_block();
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; round < 18 + random_rounds; round++) begin
       vol_tb_job first = gen.random_exact(96);
       vol_tb_job bad = gen.random_exact(96);
       vol_tb_job last = gen.random_exact(96);
-      int field = (round < 18) ? 1 + (round * 7 + gen.rng.range(0, 17)) % 18 : gen.rng.range(1, 18);
+      bit sweep = round < 18;
+      int field = sweep ? round + 1 : gen.rng.range(1, 18);
       gen.place(first);
       gen.fill(first);
       gen.place(bad);
       break_field(bad, field);
-      if (gen.rng.chance(25)) break_field(bad, gen.rng.range(1, 18));
+      if (!sweep && gen.rng.chance(25)) break_field(bad, gen.rng.range(1, 18));
+      if (sweep) begin
+        check(group, bad.check_field() == field, $sformatf(
+              "breaking field %0d makes check %0d fail first", field, bad.check_field()));
+      end
       gen.place(last);
       gen.fill(last);
       $display("[%0d] good tag %0d, malformed tag %0d (field %0d), good tag %0d", cycle, first.tag,
@@ -2005,6 +2015,7 @@ module tb
   `include "dv/tb/tb_stress.svh"
   `include "dv/tb/tb_linear.svh"
   `include "dv/tb/tb_whiten.svh"
+  `include "dv/tb/tb_dense.svh"
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -2043,7 +2054,7 @@ module tb
     if (selected("regs")) test_regs();
     if (selected("exact")) test_exact_random(job_count);
     if (selected("stream")) test_stream(4);
-    if (selected("malformed")) test_malformed(3);
+    if (selected("malformed")) test_malformed(6);
     if (selected("bus_error")) test_bus_error();
     if (selected("reset")) test_reset();
     if (selected("invariant")) test_invariant();
@@ -2067,6 +2078,8 @@ module tb
     if (selected("faults")) test_faults();
     if (selected("linear")) test_linear(job_count);
     if (selected("whiten")) test_whiten(job_count);
+    if (selected("dense")) test_dense(4 * job_count);
+    if (selected("recoveries_wide")) test_recoveries_wide();
 
     group = "tb_bus_model";
     check(group, protocol_errors == 0, $sformatf(
