@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/vol_pkg.sv
+rtl/vol_trellis_pkg.sv
 rtl/vol_rst_sync.sv
 rtl/vol_clk_gate.sv
 rtl/vol_ram_sp.sv
@@ -38,13 +39,11 @@ rtl/vol_llr_out.sv
 rtl/vol_llr_lin.sv
 rtl/vol_llr_pack.sv
 rtl/vol_llr.sv
-rtl/vol_trellis_pkg.sv
 rtl/vol_trellis_lane.sv
 rtl/vol_trellis_lanes.sv
 rtl/vol_trellis_sel_merge.sv
 rtl/vol_trellis_select.sv
 rtl/vol_trellis_last.sv
-rtl/vol_trellis_thr.sv
 rtl/vol_trellis_mac.sv
 rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv

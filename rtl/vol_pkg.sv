@@ -721,11 +721,55 @@ package vol_pkg;
   localparam int unsigned SliceOrders = 2;
   typedef logic [SliceOrders-1:0][1:0][MaxLevels-2:0][ZW-1:0] vol_slice_tab_t;
 
-  // RE with costs, llr cost stage to sweep and trellis
+  // Store slots of the tables of exact and linear REs, and the width of a
+  // slot field, which also names the sixteen trellis contexts
+  localparam int unsigned TabSlots = 8;
+  localparam int unsigned TabSlotW = 4;
+  localparam int unsigned TabIndexW = 3;
+
+  // Unit whose store a table line goes to
+  typedef enum logic [1:0] {
+    TabDrive  = 2'd0,
+    TabSweep  = 2'd1,
+    TabLinear = 2'd2
+  } vol_tab_dest_e;
+
+  // Table line, llr cost stage to the store of the unit that reads it per pass.
+  // A trellis line holds step pair INDEX: the pivots and partial sum factors of
+  // its two steps, and the costs of layer INDEX. An exact or linear line holds
+  // layer INDEX: its costs and, for the sweep, l_11, l_22, l_21 and the
+  // decision-feedback slope of ordering INDEX.
   typedef struct packed {
-    vol_re_sol_t    sol;
-    vol_cost_tab_t  cost;
-    vol_slice_tab_t slice;
+    vol_tab_dest_e dest;
+    logic [TabSlotW-1:0] slot;
+    logic [TabIndexW-1:0] index;
+    logic cost_valid;
+    logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;
+    logic [1:0][LW-1:0] diag;
+    logic [1:0][5:0][1:0][LW-1:0] fac;
+    logic [1:0][DfeW-1:0] dfe;
+  } vol_tab_line_t;
+
+  // Slice thresholds of one exact-mode ordering and axis, llr cost stage to the sweep
+  typedef struct packed {
+    logic [TabSlotW-1:0] slot;
+    logic order;
+    logic axis;
+    logic [MaxLevels-2:0][ZW-1:0] threshold;
+  } vol_tab_slice_t;
+
+  // RE record after the cost stage, llr to sweep and trellis. Its tables are
+  // already in the store slot that SLOT names.
+  typedef struct packed {
+    vol_re_hdr_t re;
+    logic [MaxLayers-1:0] erase;
+    logic [TabSlotW-1:0] slot;
+    logic [KoutW-1:0] k_out;
+    logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] c;  // by ordering and depth
+    logic [SliceOrders-1:0][1:0][ZW-1:0] z0;
+    logic [MaxOrders-1:0][MetricW-1:0] threshold;  // trellis purge threshold by ordering
+    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
+    logic [MaxLayers-1:0][LinWeightW-1:0] gamma;
   } vol_re_cost_t;
 
   // Lane pass header, broadcast to every lane

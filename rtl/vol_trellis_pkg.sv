@@ -22,9 +22,6 @@ package vol_trellis_pkg;
   // Cycles from a step's survivors to its partial sums in memory
   localparam int unsigned TrMacLatency = 9;
 
-  // Cycles from an RE to its purge thresholds
-  localparam int unsigned TrThrLatency = 4;
-
   // Step of one RE, fixed per layer count
   typedef struct packed {
     logic exists;

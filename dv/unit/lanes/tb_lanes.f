@@ -6,7 +6,6 @@ rtl/vol_trellis_lanes.sv
 rtl/vol_trellis_sel_merge.sv
 rtl/vol_trellis_select.sv
 rtl/vol_trellis_last.sv
-rtl/vol_trellis_thr.sv
 rtl/vol_trellis_mac.sv
 rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv
