@@ -16,6 +16,17 @@ module vol_llr
     input logic prior_valid_i,
     output logic prior_ready_o,
     input vol_rd_rec_t prior_i,
+    output logic chb_rd_valid_o,
+    input logic chb_rd_ready_i,
+    output vol_chb_rd_t chb_rd_o,
+    input logic chb_rsp_valid_i,
+    input vol_chb_fac_t chb_rsp_i,
+    output logic tab_valid_o,
+    output vol_tab_line_t tab_o,
+    output logic slc_valid_o,
+    output vol_tab_slice_t slc_o,
+    input logic drive_free_i,
+    input logic sweep_free_i,
     output logic re_valid_o,
     input logic re_ready_i,
     output vol_re_cost_t re_o,
@@ -55,15 +66,26 @@ module vol_llr
     logic [1:0][MaxLevels-1:0][MetricW-1:0] minima;
   } lin_layer_t;
 
+  logic in_full_q;
+  vol_re_sol_t in_q;
+  logic in_pop;
+  logic pr_full_q;
+  // Only the payload and, in the assertions, the stream of a prior record are read
+  // verilator lint_off UNUSEDSIGNAL
+  vol_rd_rec_t pr_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic pr_pop;
+
   logic store;
   logic [DataW-1:0] store_data;
   logic prior_pop;
-  logic [DataW-1:0] prior_mem_q[PriorDepth];
   logic [PriorPtrW-1:0] prior_write_q;
   logic [PriorPtrW-1:0] prior_read_q;
+  logic [PriorPtrW-1:0] prior_next;
   logic [PriorCountW-1:0] prior_count_q;
   logic prior_room;
-  logic prior_held;
+  logic prior_held_q;
+  logic [DataW-1:0] prior_head;
 
   logic rec_valid;
   logic rec_ready;
@@ -72,6 +94,10 @@ module vol_llr
   logic cost_valid;
   logic cost_ready;
   vol_re_cost_t cost_re;
+  logic line_valid;
+  vol_tab_line_t line;
+  logic lin_tab_valid;
+  logic lin_free;
   logic cost_linear;
   logic lin_re_valid;
   logic lin_re_ready;
@@ -84,27 +110,80 @@ module vol_llr
   logic [LaneCountW-1:0] lane_count_q;
 
   // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+
+  // Register the RE and the prior record, so that the readiness of the cost stage,
+  // which waits on the chbuf port, never reaches the matched filter or the memory master
+  assign re_ready_o = !in_full_q;
+  assign prior_ready_o = !pr_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_full_q <= 1'b0;
+      pr_full_q <= 1'b0;
+    end else begin
+      if (re_valid_i && re_ready_o) begin
+        in_full_q <= 1'b1;
+      end else if (in_pop) begin
+        in_full_q <= 1'b0;
+      end
+      if (prior_valid_i && prior_ready_o) begin
+        pr_full_q <= 1'b1;
+      end else if (pr_pop) begin
+        pr_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (re_valid_i && re_ready_o) begin
+      in_q <= re_i;
+    end
+    if (prior_valid_i && prior_ready_o) begin
+      pr_q <= prior_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cost stage
   // ---------------------------------------------------------------------------
 
   vol_llr_cost #(
       .Cfg(Cfg)
   ) u_cost (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .re_valid_i   (re_valid_i),
-      .re_ready_o   (re_ready_o),
-      .re_i         (re_i),
-      .prior_valid_i(prior_valid_i),
-      .prior_ready_o(prior_ready_o),
-      .prior_i      (prior_i),
-      .room_i       (prior_room),
-      .store_o      (store),
-      .store_data_o (store_data),
-      .re_valid_o   (cost_valid),
-      .re_ready_i   (cost_ready),
-      .re_o         (cost_re)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .re_valid_i     (in_full_q),
+      .re_pop_o       (in_pop),
+      .re_i           (in_q),
+      .prior_valid_i  (pr_full_q),
+      .prior_pop_o    (pr_pop),
+      .prior_i        (pr_q.data),
+      .chb_rd_valid_o (chb_rd_valid_o),
+      .chb_rd_ready_i (chb_rd_ready_i),
+      .chb_rd_o       (chb_rd_o),
+      .chb_rsp_valid_i(chb_rsp_valid_i),
+      .chb_rsp_i      (chb_rsp_i),
+      .room_i         (prior_room),
+      .store_o        (store),
+      .store_data_o   (store_data),
+      .drive_free_i   (drive_free_i),
+      .sweep_free_i   (sweep_free_i),
+      .lin_free_i     (lin_free),
+      .tab_valid_o    (line_valid),
+      .tab_o          (line),
+      .slc_valid_o    (slc_valid_o),
+      .slc_o          (slc_o),
+      .re_valid_o     (cost_valid),
+      .re_ready_i     (cost_ready),
+      .re_o           (cost_re)
   );
+
+  // Keep the lines of linear REs here and pass the others on
+  assign lin_tab_valid = line_valid && (line.dest == TabLinear);
+  assign tab_valid_o = line_valid && (line.dest != TabLinear);
+  assign tab_o = line;
 
   // ---------------------------------------------------------------------------
   // Linear REs bypass the lanes
@@ -113,7 +192,7 @@ module vol_llr
   // A linear RE waits until every earlier RE has left the lanes, and a lane RE
   // waits until the linear unit is empty, so that the output stage sees the
   // REs in the order of the cost stage.
-  assign cost_linear = (cost_re.sol.re.tok.job.mode == ModeLinear);
+  assign cost_linear = (cost_re.re.tok.job.mode == ModeLinear);
   assign re_valid_o = cost_valid && !cost_linear && !lin_busy;
   assign re_o = cost_re;
   assign lin_re_valid = cost_valid && cost_linear;
@@ -139,6 +218,9 @@ module vol_llr
       .re_valid_i (lin_re_valid),
       .re_ready_o (lin_re_ready),
       .re_i       (cost_re),
+      .tab_valid_i(lin_tab_valid),
+      .tab_i      (line),
+      .free_o     (lin_free),
       .allow_i    (lin_allow),
       .busy_o     (lin_busy),
       .out_valid_o(lin_valid),
@@ -150,29 +232,39 @@ module vol_llr
   // ---------------------------------------------------------------------------
 
   assign prior_room = (32'(prior_count_q) < PriorDepth);
-  assign prior_held = (prior_count_q != '0);
+  assign prior_next = prior_pop ? prior_read_q + 1'b1 : prior_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prior_write_q <= '0;
       prior_read_q  <= '0;
       prior_count_q <= '0;
+      prior_held_q  <= 1'b0;
     end else begin
       if (store) begin
         prior_write_q <= prior_write_q + 1'b1;
       end
-      if (prior_pop) begin
-        prior_read_q <= prior_read_q + 1'b1;
-      end
+      prior_read_q  <= prior_next;
       prior_count_q <= prior_count_q + PriorCountW'(store) - PriorCountW'(prior_pop);
+      prior_held_q  <= (prior_count_q - PriorCountW'(prior_pop)) != '0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (store) begin
-      prior_mem_q[prior_write_q] <= store_data;
-    end
-  end
+  // Read the head entry one cycle ahead
+  // An entry becomes visible two cycles after its write, because the store returns the
+  // old word for a read in the cycle of the write.
+  vol_ram_1r1w #(
+      .Width(DataW),
+      .Depth(PriorDepth)
+  ) u_prior_ram (
+      .clk_i  (clk_i),
+      .we_i   (store),
+      .waddr_i(prior_write_q),
+      .wdata_i(store_data),
+      .re_i   (1'b1),
+      .raddr_i(prior_next),
+      .rdata_o(prior_head)
+  );
 
   // ---------------------------------------------------------------------------
   // Output stage and packing
@@ -192,8 +284,8 @@ module vol_llr
       .final_close_o (lane_close),
       .lin_valid_i   (lin_valid),
       .lin_i         (lin_layer),
-      .prior_valid_i (prior_held),
-      .prior_i       (prior_mem_q[prior_read_q]),
+      .prior_valid_i (prior_held_q),
+      .prior_i       (prior_head),
       .prior_pop_o   (prior_pop),
       .rec_valid_o   (rec_valid),
       .rec_ready_i   (rec_ready),
@@ -223,8 +315,14 @@ module vol_llr
   // The a priori FIFO never overflows or runs dry
   assert property (@(posedge clk_i) disable iff (!rst_ni) store |-> prior_room || prior_pop)
   else $error("vol_llr: a priori FIFO overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pop |-> prior_held)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pop |-> prior_held_q)
   else $error("vol_llr: a priori FIFO read while empty");
+
+  // Prior records only for jobs that read them
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pr_pop |-> pr_full_q && pr_q.kind == RdPrior)
+  else $error("vol_llr: record of the wrong stream");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_pop |-> in_full_q)
+  else $error("vol_llr: RE taken from an empty input register");
 
   // Lane and linear REs never overlap, and every lane RE that closes was sent
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_send |-> !lin_busy)

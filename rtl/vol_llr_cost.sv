@@ -1,7 +1,8 @@
-// Per-RE cost tables
+// Per-RE cost tables and table writes
 
 module vol_llr_cost
   import vol_pkg::*;
+  import vol_trellis_pkg::*;
 #(
     // The sizes of this stage do not depend on the configuration
     // verilator lint_off UNUSEDPARAM
@@ -14,17 +15,33 @@ module vol_llr_cost
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
-    output logic re_ready_o,
-    input vol_re_sol_t re_i,
-    input logic prior_valid_i,
-    output logic prior_ready_o,
-    // Only the payload of a prior record is used
+    output logic re_pop_o,
+    // The estimate's factors and constants come from the chbuf response, so the
+    // record's own copies and its matched-filter fields are not read
     // verilator lint_off UNUSEDSIGNAL
-    input vol_rd_rec_t prior_i,
+    input vol_re_sol_t re_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic prior_valid_i,
+    output logic prior_pop_o,
+    input logic [DataW-1:0] prior_i,
+    output logic chb_rd_valid_o,
+    input logic chb_rd_ready_i,
+    output vol_chb_rd_t chb_rd_o,
+    input logic chb_rsp_valid_i,
+    // The pivots and the sample exponents are not needed past the matched filter
+    // verilator lint_off UNUSEDSIGNAL
+    input vol_chb_fac_t chb_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic room_i,
     output logic store_o,
     output logic [DataW-1:0] store_data_o,
+    input logic drive_free_i,
+    input logic sweep_free_i,
+    input logic lin_free_i,
+    output logic tab_valid_o,
+    output vol_tab_line_t tab_o,
+    output logic slc_valid_o,
+    output vol_tab_slice_t slc_o,
     output logic re_valid_o,
     input logic re_ready_i,
     output vol_re_cost_t re_o
@@ -71,60 +88,194 @@ module vol_llr_cost
 
   localparam bias_tab_t BiasFactor = bias_factor_table();
 
-  // REs between the take and the output, enough to cover the threshold latency at one RE per
-  // four cycles
-  localparam int unsigned Slots = 4;
+
+  // Records between the take and the lanes, enough to cover the chbuf read, the
+  // slice and the store read of the sweep at one RE per four cycles
+  localparam int unsigned Slots = 6;
   localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned DriveCountW = $clog2(TrContexts + 1);
+  localparam int unsigned StoreCountW = $clog2(TabSlots + 1);
+  localparam int unsigned StorePtrW = $clog2(TabSlots);
+  localparam int unsigned GapW = 3;
+  localparam int unsigned MinGap = 4;
+  localparam int unsigned ThrSumW = MetricW + 4;
 
+  // RE from the take to its last table write
   typedef struct packed {
-    vol_re_sol_t   sol;
-    vol_cost_tab_t cost;
-  } held_t;
+    logic [SlotW-1:0] rec;
+    vol_tab_dest_e dest;
+    logic [TabSlotW-1:0] slot;
+    logic [TabIndexW-1:0] lines;  // lines less one
+  } way_t;
 
-  logic need_prior;
-  logic inputs_ok;
-  logic take;
-  logic pop;
-  logic slot_free;
-  logic slice_ready;
-  logic prod_valid_q;
+  // Fields that the lines and thresholds read after the response
+  typedef struct packed {
+    way_t way;
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic slice_on;
+    logic [MaxOrders-1:0][MaxLayers-1:0][LW-1:0] l_diag;
+    logic [MaxOrders-1:0][5:0][1:0][LW-1:0] l_off;
+    logic [SliceOrders-1:0][1:0][DfeW-1:0] dfe;
+    logic [SliceOrders-1:0][IsqW-1:0] winv_m;
+    logic [SliceOrders-1:0][IsqExpW-1:0] winv_e;
+    logic [MaxOrders-1:0][MaxLayers-1:0][LabelW-1:0] nearest;
+    logic [MaxOrders-1:0][MetricW-1:0] quad;
+  } hold_t;
 
-  logic [Bytes-1:0][WeightW-1:0] weight_q;
-  logic [Bytes-1:0] positive_q;
-  logic [Bytes-1:0] negative_q;
-  logic [MaxLevels-1:0][BiasW-1:0] bias_q;
-  vol_cost_tab_t cost;
+  // Record and store slot of a slice item
+  typedef struct packed {
+    logic [SlotW-1:0] rec;
+    logic [TabSlotW-1:0] slot;
+  } slice_tag_t;
 
-  logic [SlotW:0] count_q;
-  logic [SlotW-1:0] head_q;
-  logic [SlotW-1:0] tail_q;
-  logic [Slots-1:0] done_q;
-  held_t [Slots-1:0] held_q;
-  vol_slice_tab_t [Slots-1:0] slice_q;
-
-  assign need_prior = re_i.re.tok.job.apriori_en;
-  assign inputs_ok = re_valid_i && (!need_prior || prior_valid_i);
-  assign slot_free = (count_q < (SlotW + 1)'(Slots));
-
-  // Take the RE once its weights are ready and every output has room
-  assign take = prod_valid_q && inputs_ok && slot_free && slice_ready && room_i;
-  assign re_ready_o = take;
-  assign prior_ready_o = take && need_prior;
-  assign store_o = take;
-  assign store_data_o = need_prior ? prior_i.data : '0;
-  assign pop = re_valid_o && re_ready_i;
+  if (MinGap <= ChbReadLatency) begin : g_gap_check
+    $error("vol_llr_cost: takes must be further apart than the chbuf read latency");
+  end
 
   function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
     return (32'(slot) == Slots - 1) ? '0 : slot + 1'b1;
   endfunction
 
+  function automatic logic [StorePtrW-1:0] next_store(logic [StorePtrW-1:0] slot);
+    return (32'(slot) == TabSlots - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Take and chbuf read
+  // ---------------------------------------------------------------------------
+
+  logic need_prior;
+  logic [2:0] re_nt;
+  vol_tab_dest_e dest;
+  logic [TabIndexW-1:0] re_lines;
+  logic [GapW-1:0] re_gap;
+  logic dest_room;
+  logic slot_free;
+  logic ask;
+  logic take;
+  logic commit;
+  logic pop;
+
+  logic [GapW-1:0] gap_q;
+  logic [ChbReadLatency-1:0] pipe_valid_q;
+  way_t [ChbReadLatency-1:0] pipe_way_q;
+  way_t way;
+  logic [DriveCountW-1:0] drive_used_q;
+  logic [StoreCountW-1:0] sweep_used_q;
+  logic [StoreCountW-1:0] lin_used_q;
+  logic [TrCtxW-1:0] drive_ptr_q;
+  logic [StorePtrW-1:0] sweep_ptr_q;
+  logic [StorePtrW-1:0] lin_ptr_q;
+
+  logic [SlotW:0] count_q;
+  logic [SlotW-1:0] head_q;
+  logic [SlotW-1:0] tail_q;
+  logic [Slots-1:0] done_q;
+  vol_re_cost_t [Slots-1:0] rec_q;
+
+  assign need_prior = re_i.re.tok.job.apriori_en;
+  assign re_nt = re_i.re.tok.job.nt;
+
+  always_comb begin
+    case (re_i.re.tok.job.mode)
+      ModeTrellis: dest = TabDrive;
+      ModeLinear: dest = TabLinear;
+      default: dest = TabSweep;
+    endcase
+  end
+
+  // Count the lines: step pairs of a trellis RE, layers of any other
+  always_comb begin
+    if (dest == TabDrive) begin
+      re_lines = TabIndexW'((step_count(re_nt) - 1'b1) >> 1);
+    end else begin
+      re_lines = (re_nt == '0) ? '0 : TabIndexW'(re_nt - 3'd1);
+    end
+    re_gap = (32'(re_lines) + 1 > MinGap) ? GapW'(re_lines) : GapW'(MinGap - 1);
+  end
+
+  always_comb begin
+    case (dest)
+      TabDrive: dest_room = 32'(drive_used_q) < TrContexts;
+      TabSweep: dest_room = 32'(sweep_used_q) < TabSlots;
+      default:  dest_room = 32'(lin_used_q) < TabSlots;
+    endcase
+  end
+
+  // Ask for the estimate once the RE has a record slot, a store slot and its prior
+  // The next take waits until the lines of this one are out, because the lines read the
+  // weight and hold registers that the next response overwrites.
+  assign slot_free = (count_q < (SlotW + 1)'(Slots));
+  assign ask = re_valid_i && (!need_prior || prior_valid_i) && (gap_q == '0) && slot_free &&
+      room_i && dest_room;
+  assign take = ask && chb_rd_ready_i;
+
+  assign chb_rd_valid_o = ask;
+  assign chb_rd_o.half = re_i.re.tok.half;
+  assign chb_rd_o.est = re_i.re.tok.est;
+  assign chb_rd_o.last_sym = re_i.re.tok.last_sym;
+  assign chb_rd_o.last_group = re_i.re.tok.last_group;
+
+  // Join the response; the RE and its prior stay in their input registers until then
+  assign commit = pipe_valid_q[ChbReadLatency-1];
+  assign way = pipe_way_q[ChbReadLatency-1];
+  assign re_pop_o = commit;
+  assign prior_pop_o = commit && need_prior;
+  assign store_o = commit;
+  assign store_data_o = need_prior ? prior_i : '0;
+  assign pop = re_valid_o && re_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prod_valid_q <= 1'b0;
+      gap_q        <= '0;
+      pipe_valid_q <= '0;
+      drive_used_q <= '0;
+      sweep_used_q <= '0;
+      lin_used_q   <= '0;
+      drive_ptr_q  <= '0;
+      sweep_ptr_q  <= '0;
+      lin_ptr_q    <= '0;
     end else begin
-      prod_valid_q <= inputs_ok && !take;
+      gap_q <= take ? re_gap : (gap_q != '0) ? gap_q - 1'b1 : '0;
+      pipe_valid_q <= {pipe_valid_q[ChbReadLatency-2:0], take};
+      drive_used_q <= drive_used_q + DriveCountW'(take && dest == TabDrive) -
+          DriveCountW'(drive_free_i);
+      sweep_used_q <= sweep_used_q + StoreCountW'(take && dest == TabSweep) -
+          StoreCountW'(sweep_free_i);
+      lin_used_q <= lin_used_q + StoreCountW'(take && dest == TabLinear) - StoreCountW'(lin_free_i);
+      if (take) begin
+        case (dest)
+          TabDrive: drive_ptr_q <= drive_ptr_q + 1'b1;
+          TabSweep: sweep_ptr_q <= next_store(sweep_ptr_q);
+          default:  lin_ptr_q <= next_store(lin_ptr_q);
+        endcase
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    way_t taken;
+    taken.rec  = tail_q;
+    taken.dest = dest;
+    case (dest)
+      TabDrive: taken.slot = TabSlotW'(drive_ptr_q);
+      TabSweep: taken.slot = TabSlotW'(sweep_ptr_q);
+      default:  taken.slot = TabSlotW'(lin_ptr_q);
+    endcase
+    taken.lines = re_lines;
+    pipe_way_q <= {pipe_way_q[ChbReadLatency-2:0], taken};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weights, bias and hold
+  // ---------------------------------------------------------------------------
+
+  logic [Bytes-1:0][WeightW-1:0] weight_q;
+  logic [Bytes-1:0] positive_q;
+  logic [Bytes-1:0] negative_q;
+  logic [MaxLevels-1:0][BiasW-1:0] bias_q;
+  hold_t hold_q;
 
   // Weigh each a priori byte and each bias level
   always_ff @(posedge clk_i) begin
@@ -132,75 +283,236 @@ module vol_llr_cost
     logic [LlrW-1:0] magnitude;
     logic [WeightRawW-1:0] product;
     logic [BiasRawW-1:0] bias_product;
-    for (int unsigned k = 0; k < Bytes; k++) begin
-      la = need_prior ? prior_i.data[8*k+:8] : '0;
-      magnitude = la[LlrW-1] ? LlrW'(-la) : LlrW'(la);
-      product = WeightRawW'(magnitude) * WeightRawW'(re_i.gconst.k_in);
-      weight_q[k]   <= WeightW'((product + WeightRawW'(128)) >> 8);
-      positive_q[k] <= !la[LlrW-1] && (la != '0);
-      negative_q[k] <= la[LlrW-1];
-    end
-    // Leave the bias out in linear mode, whose estimate is already unbiased
-    for (int unsigned j = 0; j < MaxLevels; j++) begin
-      bias_product = BiasRawW'(re_i.gconst.mcq2) *
-          BiasRawW'(BiasFactor[re_i.re.tok.job.modulation][j]);
-      bias_q[j] <= (re_i.re.tok.job.mode == ModeLinear) ? '0 :
-          BiasW'((bias_product + BiasRawW'(2048)) >> 12);
+    if (commit) begin
+      for (int unsigned k = 0; k < Bytes; k++) begin
+        la = need_prior ? prior_i[8*k+:8] : '0;
+        magnitude = la[LlrW-1] ? LlrW'(-la) : LlrW'(la);
+        product = WeightRawW'(magnitude) * WeightRawW'(chb_rsp_i.gconst.k_in);
+        weight_q[k]   <= WeightW'((product + WeightRawW'(128)) >> 8);
+        positive_q[k] <= !la[LlrW-1] && (la != '0);
+        negative_q[k] <= la[LlrW-1];
+      end
+      // Leave the bias out in linear mode, whose estimate is already unbiased
+      for (int unsigned j = 0; j < MaxLevels; j++) begin
+        bias_product = BiasRawW'(chb_rsp_i.gconst.mcq2) *
+            BiasRawW'(BiasFactor[re_i.re.tok.job.modulation][j]);
+        bias_q[j] <= (re_i.re.tok.job.mode == ModeLinear) ? '0 :
+            BiasW'((bias_product + BiasRawW'(2048)) >> 12);
+      end
     end
   end
 
-  // Add the disagreeing bit weights to the bias
+  // Keep the factors, labels and quadratic parts for the lines
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      hold_q.way <= way;
+      hold_q.nt <= re_nt;
+      hold_q.modulation <= re_i.re.tok.job.modulation;
+      hold_q.slice_on <= (re_i.re.tok.job.mode == ModeExact) && (re_nt == 3'd2);
+      for (int t = 0; t < MaxOrders; t++) begin
+        hold_q.l_diag[t]  <= chb_rsp_i.fac[t].l_diag;
+        hold_q.l_off[t]   <= chb_rsp_i.fac[t].l_off;
+        hold_q.nearest[t] <= re_i.sol[t].nearest;
+      end
+      for (int t = 0; t < SliceOrders; t++) begin
+        hold_q.dfe[t]    <= chb_rsp_i.fac[t].dfe;
+        hold_q.winv_m[t] <= chb_rsp_i.fac[t].winv_m;
+        hold_q.winv_e[t] <= chb_rsp_i.fac[t].winv_e;
+      end
+      hold_q.quad <= re_i.quad;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table lines, one per cycle after the response
+  // ---------------------------------------------------------------------------
+
+  logic line_on_q;
+  logic [TabIndexW-1:0] line_index_q;
+  logic line_last;
+  logic [LayerW-1:0] line_layer;
+  logic [1:0][MaxLevels-1:0][MetricW-1:0] line_cost;
+  logic [1:0][LW-1:0] line_diag;
+  logic [1:0][5:0][1:0][LW-1:0] line_fac;
+  logic [1:0][DfeW-1:0] line_dfe;
+  logic [MaxOrders-1:0][ThrSumW-1:0] thr_acc_q;
+  logic [MaxOrders-1:0][ThrSumW-1:0] thr_sum;
+  logic [MaxOrders-1:0][MetricW-1:0] thr_final;
+  logic tab_valid_q;
+  vol_tab_line_t tab_q;
+  logic fin_q;
+  logic [SlotW-1:0] fin_rec_q;
+  logic fin_exact_q;
+
+  assign line_last  = line_on_q && (line_index_q == hold_q.way.lines);
+  assign line_layer = line_index_q[LayerW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_on_q    <= 1'b0;
+      line_index_q <= '0;
+    end else if (commit) begin
+      line_on_q    <= 1'b1;
+      line_index_q <= '0;
+    end else if (line_last) begin
+      line_on_q <= 1'b0;
+    end else if (line_on_q) begin
+      line_index_q <= line_index_q + 1'b1;
+    end
+  end
+
+  // Add the disagreeing bit weights of the line's layer to the bias
   always_comb begin
     int unsigned levels;
     int unsigned q;
     int unsigned byte_index;
     logic [SumW-1:0] sum;
     logic bit_value;
-    cost = '0;
-    levels = int'(levels_per_axis(re_i.re.tok.job.modulation));
-    q = int'(bits_per_sym(re_i.re.tok.job.modulation));
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      for (int unsigned axis = 0; axis < 2; axis++) begin
-        for (int unsigned j = 0; j < MaxLevels; j++) begin
-          sum = SumW'(bias_q[j]);
-          for (int unsigned m = 0; m < 4; m++) begin
-            byte_index = layer * q + 2 * m + axis;
-            bit_value  = LevelBits[re_i.re.tok.job.modulation][j][m];
-            if (2 * m < q && byte_index < Bytes) begin
-              if ((positive_q[byte_index] && bit_value) || (negative_q[byte_index] && !bit_value)) begin
-                sum = sum + SumW'(weight_q[byte_index]);
-              end
+    line_cost = '0;
+    levels = int'(levels_per_axis(hold_q.modulation));
+    q = int'(bits_per_sym(hold_q.modulation));
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned j = 0; j < MaxLevels; j++) begin
+        sum = SumW'(bias_q[j]);
+        for (int unsigned m = 0; m < 4; m++) begin
+          byte_index = int'(line_layer) * q + 2 * m + axis;
+          bit_value  = LevelBits[hold_q.modulation][j][m];
+          if (2 * m < q && byte_index < Bytes) begin
+            if ((positive_q[byte_index] && bit_value) || (negative_q[byte_index] && !bit_value)) begin
+              sum = sum + SumW'(weight_q[byte_index]);
             end
           end
-          if (layer < int'(re_i.re.tok.job.nt) && j < levels) begin
-            cost[layer][axis][j] = (sum > SumW'(MetricMax)) ? MetricMax : MetricW'(sum);
-          end
+        end
+        if (j < levels) begin
+          line_cost[axis][j] = (sum > SumW'(MetricMax)) ? MetricMax : MetricW'(sum);
         end
       end
     end
   end
 
+  // Pick the pivots and factors of the line
+  always_comb begin
+    // Only the ordering, depth and partial sum fields of a step are read
+    // verilator lint_off UNUSEDSIGNAL
+    vol_tr_step_t info;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [5:0][1:0][LW-1:0] l_off;
+    logic order;
+    info = '0;
+    l_off = '0;
+    order = 1'b0;
+    line_diag = '0;
+    line_fac = '0;
+    line_dfe = '0;
+    if (hold_q.way.dest == TabDrive) begin
+      for (int half = 0; half < 2; half++) begin
+        info = step_info(hold_q.nt, {line_index_q, 1'(half)});
+        line_diag[half] = hold_q.l_diag[info.order][info.depth];
+        for (int q = 0; q < TrParts; q++) begin
+          l_off = hold_q.l_off[info.out_order[q]];
+          if (info.out_valid[q]) begin
+            line_fac[half][q] = factor_at(l_off, info.out_row[q], info.depth);
+          end
+          if (q >= 2 && info.out_rebuild[q]) begin
+            line_fac[half][q+2] = factor_at(l_off, info.out_row[q], info.depth - 2'd1);
+          end
+        end
+      end
+    end else begin
+      order = line_index_q[0];
+      line_diag[0] = hold_q.l_diag[order][0];
+      line_diag[1] = hold_q.l_diag[order][1];
+      line_fac[0][0] = hold_q.l_off[order][0];
+      line_dfe = hold_q.dfe[order];
+    end
+  end
+
+  // Add the line's costs at the nearest labels to the purge thresholds
+  always_comb begin
+    logic [ThrSumW-1:0] base;
+    logic [1:0][LevelW-1:0] levels;
+    for (int t = 0; t < MaxOrders; t++) begin
+      base = (line_index_q == '0) ? ThrSumW'(hold_q.quad[t]) : thr_acc_q[t];
+      thr_sum[t] = base;
+      for (int d = 0; d < MaxLayers; d++) begin
+        levels = label_levels(hold_q.nearest[t][d], hold_q.modulation);
+        if (d < int'(hold_q.nt) && 32'(line_index_q) < 32'(hold_q.nt) && order_layer(
+                hold_q.nt, OrderW'(t), 2'(d)
+            ) == line_layer) begin
+          thr_sum[t] = thr_sum[t] + ThrSumW'(line_cost[0][levels[0]]) +
+              ThrSumW'(line_cost[1][levels[1]]);
+        end
+      end
+      thr_final[t] = (thr_sum[t] > ThrSumW'(MetricMax)) ? MetricMax : thr_sum[t][MetricW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_on_q) begin
+      thr_acc_q <= thr_sum;
+    end
+  end
+
+  // Register every line on its way out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tab_valid_q <= 1'b0;
+      fin_q       <= 1'b0;
+    end else begin
+      tab_valid_q <= line_on_q;
+      fin_q       <= line_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_on_q) begin
+      tab_q.dest <= hold_q.way.dest;
+      tab_q.slot <= hold_q.way.slot;
+      tab_q.index <= line_index_q;
+      tab_q.cost_valid <= 32'(line_index_q) < 32'(hold_q.nt);
+      tab_q.cost <= line_cost;
+      tab_q.diag <= line_diag;
+      tab_q.fac <= line_fac;
+      tab_q.dfe <= line_dfe;
+    end
+    if (line_last) begin
+      fin_rec_q   <= hold_q.way.rec;
+      fin_exact_q <= hold_q.way.dest == TabSweep;
+    end
+  end
+
+  assign tab_valid_o = tab_valid_q;
+  assign tab_o = tab_q;
+
   // ---------------------------------------------------------------------------
   // Slice thresholds
   // ---------------------------------------------------------------------------
 
-  logic slice_on;
+  logic slice_start;
   logic [1:0][1:0][3:0][WeightW-1:0] slice_weight;
   logic [1:0][1:0][MaxLevels-1:0][3:0] slice_select;
   logic [1:0][IsqW-1:0] slice_winv_m;
   logic [1:0][IsqExpW-1:0] slice_winv_e;
+  logic slice_ready;
   logic slice_valid;
-  logic [SlotW-1:0] slice_tag;
+  slice_tag_t slice_tag;
+  slice_tag_t slice_tag_in;
   logic slice_order;
   logic slice_axis;
   logic slice_last;
   logic [MaxLevels-2:0][ZW-1:0] slice_threshold;
+  logic slc_valid_q;
+  logic slc_last_q;
+  logic [SlotW-1:0] slc_rec_q;
+  vol_tab_slice_t slc_q;
 
-  assign slice_on = (re_i.re.tok.job.mode == ModeExact) && (re_i.re.tok.job.nt == 3'd2);
+  // Start the slice of an exact RE with its first line
+  assign slice_start = line_on_q && (line_index_q == '0) && (hold_q.way.dest == TabSweep);
+  assign slice_tag_in.rec = hold_q.way.rec;
+  assign slice_tag_in.slot = hold_q.way.slot;
 
   // Pick the prior bits of the layer that each ordering slices
-  // Other modes and single-layer REs get no prior bits, so their thresholds are the midpoints
-  // between levels.
+  // Single-layer REs get no prior bits, so their thresholds are the midpoints between levels.
   always_comb begin
     int unsigned levels;
     int unsigned q;
@@ -208,19 +520,19 @@ module vol_llr_cost
     logic bit_value;
     slice_weight = '0;
     slice_select = '0;
-    levels = int'(levels_per_axis(re_i.re.tok.job.modulation));
-    q = int'(bits_per_sym(re_i.re.tok.job.modulation));
+    levels = int'(levels_per_axis(hold_q.modulation));
+    q = int'(bits_per_sym(hold_q.modulation));
     for (int unsigned order = 0; order < 2; order++) begin
-      slice_winv_m[order] = slice_on ? re_i.fac[order].winv_m : '0;
-      slice_winv_e[order] = slice_on ? re_i.fac[order].winv_e : '0;
+      slice_winv_m[order] = hold_q.slice_on ? hold_q.winv_m[order] : '0;
+      slice_winv_e[order] = hold_q.slice_on ? hold_q.winv_e[order] : '0;
       for (int unsigned axis = 0; axis < 2; axis++) begin
         for (int unsigned m = 0; m < 4; m++) begin
           byte_index = (1 - order) * q + 2 * m + axis;
           bit_value  = 1'b0;
-          if (slice_on && 2 * m < q) begin
+          if (hold_q.slice_on && 2 * m < q) begin
             slice_weight[order][axis][m] = weight_q[byte_index];
             for (int unsigned j = 0; j < MaxLevels; j++) begin
-              bit_value = LevelBits[re_i.re.tok.job.modulation][j][m];
+              bit_value = LevelBits[hold_q.modulation][j][m];
               if (j < levels) begin
                 slice_select[order][axis][j][m] = (positive_q[byte_index] && bit_value) ||
                     (negative_q[byte_index] && !bit_value);
@@ -234,18 +546,18 @@ module vol_llr_cost
 
   vol_llr_slice #(
       .Cfg  (Cfg),
-      .tag_t(logic [SlotW-1:0])
+      .tag_t(slice_tag_t)
   ) u_slice (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (take),
+      .start_i     (slice_start),
       .ready_o     (slice_ready),
-      .modulation_i(re_i.re.tok.job.modulation),
+      .modulation_i(hold_q.modulation),
       .weight_i    (slice_weight),
       .select_i    (slice_select),
       .winv_m_i    (slice_winv_m),
       .winv_e_i    (slice_winv_e),
-      .tag_i       (tail_q),
+      .tag_i       (slice_tag_in),
       .valid_o     (slice_valid),
       .tag_o       (slice_tag),
       .order_o     (slice_order),
@@ -254,11 +566,36 @@ module vol_llr_cost
       .threshold_o (slice_threshold)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slc_valid_q <= 1'b0;
+      slc_last_q  <= 1'b0;
+    end else begin
+      slc_valid_q <= slice_valid;
+      slc_last_q  <= slice_valid && slice_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slice_valid) begin
+      slc_q.slot <= slice_tag.slot;
+      slc_q.order <= slice_order;
+      slc_q.axis <= slice_axis;
+      slc_q.threshold <= slice_threshold;
+      slc_rec_q <= slice_tag.rec;
+    end
+  end
+
+  assign slc_valid_o = slc_valid_q;
+  assign slc_o = slc_q;
+
   // ---------------------------------------------------------------------------
-  // RE slots
+  // Records
   // ---------------------------------------------------------------------------
 
-  // Track the slots in order of take
+  // Track the record slots in order of take
+  // A record is released once its last line or slice item is out of this unit, so that its
+  // tables are written before the unit that reads them takes it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
@@ -274,49 +611,65 @@ module vol_llr_cost
         head_q <= next_slot(head_q);
         done_q[head_q] <= 1'b0;
       end
-      if (slice_valid && slice_last) begin
-        done_q[slice_tag] <= 1'b1;
+      if (fin_q && !fin_exact_q) begin
+        done_q[fin_rec_q] <= 1'b1;
+      end
+      if (slc_last_q) begin
+        done_q[slc_rec_q] <= 1'b1;
       end
     end
   end
 
-  // Hold the RE and its tables, oldest first, so that the lanes see a register
+  // Fill a record from the RE and the response, and its thresholds after the last line
   always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < Slots; k++) begin
-      if (pop && k + 1 < Slots) begin
-        held_q[k] <= held_q[k+1];
+    if (commit) begin
+      rec_q[way.rec].re.tok <= re_i.re.tok;
+      rec_q[way.rec].re.clip <= re_i.re.clip;
+      rec_q[way.rec].re.poisoned <= re_i.re.poisoned;
+      rec_q[way.rec].erase <= chb_rsp_i.erase;
+      rec_q[way.rec].slot <= way.slot;
+      rec_q[way.rec].k_out <= chb_rsp_i.gconst.k_out;
+      for (int t = 0; t < MaxOrders; t++) begin
+        rec_q[way.rec].c[t] <= re_i.sol[t].c;
       end
-      if (take && (SlotW + 1)'(k) == count_q - (SlotW + 1)'(pop)) begin
-        held_q[k].sol  <= re_i;
-        held_q[k].cost <= cost;
+      for (int t = 0; t < SliceOrders; t++) begin
+        rec_q[way.rec].z0[t] <= re_i.sol[t].z0;
       end
+      rec_q[way.rec].xlin  <= re_i.xlin;
+      rec_q[way.rec].gamma <= re_i.gamma;
     end
-  end
-
-  // Collect the thresholds of every ordering and axis
-  always_ff @(posedge clk_i) begin
-    if (slice_valid) begin
-      slice_q[slice_tag][slice_order][slice_axis] <= slice_threshold;
+    if (line_last) begin
+      rec_q[hold_q.way.rec].threshold <= thr_final;
     end
   end
 
   assign re_valid_o = done_q[head_q];
-  assign re_o.sol   = held_q[0].sol;
-  assign re_o.cost  = held_q[0].cost;
-  assign re_o.slice = slice_q[head_q];
+  assign re_o = rec_q[head_q];
 
 `ifndef SYNTHESIS
-  // Inputs held until taken
+  // Inputs held until popped
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   re_valid_i && !re_ready_o |=> re_valid_i && $stable(
+                   re_valid_i && !re_pop_o |=> re_valid_i && $stable(
       re_i
   ))
   else $error("vol_llr_cost: RE changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   prior_valid_i && !prior_ready_o |=> prior_valid_i && $stable(
+                   prior_valid_i && !prior_pop_o |=> prior_valid_i && $stable(
       prior_i
   ))
   else $error("vol_llr_cost: prior record changed before it was taken");
+
+  // The chbuf request holds until accepted, and its response comes at the fixed latency
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chb_rd_valid_o && !chb_rd_ready_i |=> chb_rd_valid_o && $stable(
+      chb_rd_o
+  ))
+  else $error("vol_llr_cost: chbuf request withdrawn");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chb_rsp_valid_i == commit)
+  else $error("vol_llr_cost: chbuf response off its request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> re_valid_i &&
+                   (!need_prior || prior_valid_i))
+  else $error("vol_llr_cost: RE or prior gone before its response");
 
   // Output held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -325,21 +678,40 @@ module vol_llr_cost
   ))
   else $error("vol_llr_cost: output changed before it was taken");
 
-  // Thresholds only for slots that wait for them
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_valid |-> !done_q[slice_tag])
-  else $error("vol_llr_cost: thresholds for a finished slot");
+  // Lines of one RE leave back to back with rising index, and the slice is free at its start
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_on_q && !line_last |=>
+                   line_on_q && line_index_q == $past(
+      line_index_q
+  ) + 1'b1)
+  else $error("vol_llr_cost: table lines of an RE broken up");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !line_on_q || line_last)
+  else $error("vol_llr_cost: response while the lines of the RE before are out");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_start |-> slice_ready)
+  else $error("vol_llr_cost: slice started while busy");
+
+  // Records are released only after their tables, and slots never overflow
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_valid |-> !done_q[slice_tag.rec])
+  else $error("vol_llr_cost: thresholds for a finished record");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fin_q && fin_exact_q |-> !done_q[fin_rec_q])
+  else $error("vol_llr_cost: exact record released before its lines");
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (SlotW + 1)'(Slots))
-  else $error("vol_llr_cost: slot overflow");
+  else $error("vol_llr_cost: record slot overflow");
+
+  // Store slots are returned only while in use, and never overfilled
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drive_free_i |-> drive_used_q != '0)
+  else $error("vol_llr_cost: trellis context returned that was never written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_free_i |-> sweep_used_q != '0)
+  else $error("vol_llr_cost: sweep slot returned that was never written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_free_i |-> lin_used_q != '0)
+  else $error("vol_llr_cost: linear slot returned that was never written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(drive_used_q) <= TrContexts &&
+                   32'(sweep_used_q) <= TabSlots && 32'(lin_used_q) <= TabSlots)
+  else $error("vol_llr_cost: store slot overflow");
 
   // Linear REs take the prior alone
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take && re_i.re.tok.job.mode == ModeLinear |-> bias_q == '0)
+                   line_on_q && hold_q.way.dest == TabLinear |-> bias_q == '0)
   else $error("vol_llr_cost: bias in a linear-mode table");
-
-  // Prior records only for jobs that read them
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take && need_prior |-> prior_i.kind == RdPrior)
-  else $error("vol_llr_cost: record of the wrong stream");
 `endif
 
 endmodule

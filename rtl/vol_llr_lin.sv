@@ -16,10 +16,13 @@ module vol_llr_lin
     // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_ready_o,
-    // Substitution results, factors and slice thresholds belong to the lanes
+    // Substitution results and thresholds belong to the lanes
     // verilator lint_off UNUSEDSIGNAL
     input vol_re_cost_t re_i,
+    input logic tab_valid_i,
+    input vol_tab_line_t tab_i,
     // verilator lint_on UNUSEDSIGNAL
+    output logic free_o,
     input logic allow_i,
     output logic busy_o,
     output logic out_valid_o,
@@ -44,6 +47,10 @@ module vol_llr_lin
   localparam int unsigned Amps = MaxLevels / 2;
   localparam int unsigned FlightW = $clog2(Stages + 2);
   localparam int unsigned ReFlightW = $clog2(LaneReInFlight + 1);
+  localparam int unsigned StorePtrW = $clog2(TabSlots);
+  localparam int unsigned StoreAddrW = StorePtrW + LayerW;
+
+  typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] prior_t;
 
   // Fields of the RE that the layers need
   typedef struct packed {
@@ -51,7 +58,7 @@ module vol_llr_lin
     vol_mod_e modulation;
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
     logic [MaxLayers-1:0][LinWeightW-1:0] weight;
-    vol_cost_tab_t prior;
+    logic [StorePtrW-1:0] slot;
   } held_t;
 
   // Fields of a layer that ride beside the arithmetic
@@ -60,7 +67,7 @@ module vol_llr_lin
     logic [LayerW-1:0] layer;
     logic last;
     vol_mod_e modulation;
-    logic [1:0][MaxLevels-1:0][MetricW-1:0] prior;
+    logic [StorePtrW-1:0] slot;
   } side_t;
 
   // Odd amplitude index (|a| - 1) / 2 and sign of every level, [modulation][level]
@@ -129,15 +136,15 @@ module vol_llr_lin
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      re_q.ctx.tok <= re_i.sol.re.tok;
-      re_q.ctx.clip <= re_i.sol.re.clip;
-      re_q.ctx.poisoned <= re_i.sol.re.poisoned;
-      re_q.ctx.erase <= re_i.sol.erase;
-      re_q.ctx.k_out <= re_i.sol.gconst.k_out;
-      re_q.modulation <= re_i.sol.re.tok.job.modulation;
-      re_q.xlin <= re_i.sol.xlin;
-      re_q.weight <= re_i.sol.gamma;
-      re_q.prior <= re_i.cost;
+      re_q.ctx.tok <= re_i.re.tok;
+      re_q.ctx.clip <= re_i.re.clip;
+      re_q.ctx.poisoned <= re_i.re.poisoned;
+      re_q.ctx.erase <= re_i.erase;
+      re_q.ctx.k_out <= re_i.k_out;
+      re_q.modulation <= re_i.re.tok.job.modulation;
+      re_q.xlin <= re_i.xlin;
+      re_q.weight <= re_i.gamma;
+      re_q.slot <= StorePtrW'(re_i.slot);
     end
   end
 
@@ -168,7 +175,7 @@ module vol_llr_lin
     side.layer = layer_q;
     side.last = issue_last;
     side.modulation = re_q.modulation;
-    side.prior = re_q.prior[layer_q];
+    side.slot = re_q.slot;
     if (issue) begin
       side_q[0] <= side;
     end
@@ -178,6 +185,24 @@ module vol_llr_lin
       end
     end
   end
+
+  // Store the prior costs of every layer by slot, and read a layer's word for stage 5
+  prior_t prior_word;
+
+  assign free_o = valid_q[2] && side_q[2].last;
+
+  vol_ram_1r1w #(
+      .Width($bits(prior_t)),
+      .Depth(TabSlots * MaxLayers)
+  ) u_prior_store (
+      .clk_i  (clk_i),
+      .we_i   (tab_valid_i),
+      .waddr_i(StoreAddrW'({StorePtrW'(tab_i.slot), tab_i.index[LayerW-1:0]})),
+      .wdata_i(tab_i.cost),
+      .re_i   (valid_q[2]),
+      .raddr_i(StoreAddrW'({side_q[2].slot, side_q[2].layer})),
+      .rdata_o(prior_word)
+  );
 
   // Stage 1: square the estimate and form w xt in halves
   logic [1:0][SquareW-1:0] square_q;
@@ -311,7 +336,7 @@ module vol_llr_lin
       for (int unsigned axis = 0; axis < 2; axis++) begin
         for (int unsigned j = 0; j < MaxLevels; j++) begin
           sum = MetricSumW'($signed(level_q[axis][j])) + MetricSumW'(level_weight_q[j]) +
-              MetricSumW'(side_q[3].prior[axis][j]);
+              MetricSumW'(prior_word[axis][j]);
           if (j >= levels || sum > MetricSumW'(MetricMax)) begin
             out_q.minima[axis][j] <= MetricMax;
           end else begin
@@ -335,13 +360,45 @@ module vol_llr_lin
 
   // Only linear REs, and the layers of an RE leave in order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take |-> re_i.sol.re.tok.job.mode == ModeLinear)
+                   take |-> re_i.re.tok.job.mode == ModeLinear)
   else $error("vol_llr_lin: RE of another mode");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    out_valid_o && !out_o.last |=> out_valid_o && out_o.layer == $past(
       out_o.layer
   ) + 1'b1)
   else $error("vol_llr_lin: layers of an RE out of order");
+
+  // Store slots are written while free and read only after every layer is written
+  logic [TabSlots-1:0] slot_busy_q;
+  logic [TabSlots-1:0][MaxLayers-1:0] slot_filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q   <= '0;
+      slot_filled_q <= '0;
+    end else begin
+      if (tab_valid_i) begin
+        slot_filled_q[StorePtrW'(tab_i.slot)][tab_i.index[LayerW-1:0]] <= 1'b1;
+      end
+      if (take) begin
+        slot_busy_q[StorePtrW'(re_i.slot)] <= 1'b1;
+      end
+      if (free_o) begin
+        slot_busy_q[side_q[2].slot]   <= 1'b0;
+        slot_filled_q[side_q[2].slot] <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tab_valid_i |->
+                   32'(tab_i.slot) < TabSlots && !slot_busy_q[StorePtrW'(tab_i.slot)] && tab_i.cost_valid)
+  else $error("vol_llr_lin: table line into a slot in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |->
+                   slot_filled_q[StorePtrW'(re_i.slot)][0] && !slot_busy_q[StorePtrW'(re_i.slot)])
+  else $error("vol_llr_lin: RE taken before its table lines");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] |->
+                   slot_busy_q[side_q[2].slot] && slot_filled_q[side_q[2].slot][side_q[2].layer])
+  else $error("vol_llr_lin: prior read from a slot not written");
 
   // Layers in flight never exceed the pipeline
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_q) <= Stages + 1)
