@@ -9,7 +9,15 @@ module vol_sweep
     input logic rst_ni,
     input logic re_valid_i,
     output logic re_ready_o,
+    // Trellis thresholds and linear-mode fields are not read
+    // verilator lint_off UNUSEDSIGNAL
     input vol_re_cost_t re_i,
+    input logic tab_valid_i,
+    input vol_tab_line_t tab_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic slc_valid_i,
+    input vol_tab_slice_t slc_i,
+    output logic free_o,
     output logic pass_valid_o,
     output vol_pass_t pass_o,
     output vol_lane_in_t [Cfg.lanes-1:0] lane_o,
@@ -39,10 +47,22 @@ module vol_sweep
   localparam int unsigned Thresholds = MaxLevels - 1;
   localparam int unsigned HeadStages = LaneLatency - 1;
   localparam int unsigned WideW = 32;
+  localparam int unsigned StorePtrW = $clog2(TabSlots);
 
   typedef logic signed [WideW-1:0] wide_t;
   typedef logic [MaxLevels-1:0][WideW-1:0] wide_tab_t;
   typedef logic [3:0][PassW-1:0] pass_tab_t;
+
+  // Store word of one ordering: the costs of the layer of the same index, and
+  // l_11, l_22, l_21 and the decision-feedback slope
+  typedef struct packed {
+    logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;
+    logic [1:0][LW-1:0] diag;
+    logic [1:0][LW-1:0] l21;
+    logic [1:0][DfeW-1:0] dfe;
+  } line_word_t;
+
+  typedef logic [Thresholds-1:0][ZW-1:0] slice_word_t;
 
   // Tables of one ordering, indexed by level
   typedef struct packed {
@@ -131,8 +151,10 @@ module vol_sweep
     return table_out;
   endfunction
 
-  // Build the slot and slice tables of an RE
-  function automatic void build_slot(input vol_re_cost_t re, output slot_t slot,
+  // Build the slot and slice tables of an RE from its record and store words
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void build_slot(input vol_re_cost_t re, input line_word_t [1:0] line,
+                                     input slice_word_t [1:0][1:0] threshold, output slot_t slot,
                                      output slice_set_t [1:0] slice);
     vol_mod_e modulation;
     wide_tab_t ltab1;
@@ -143,28 +165,29 @@ module vol_sweep
     wide_tab_t ztab_re;
     wide_tab_t ztab_im;
     wide_t dfe_re;
-    modulation        = re.sol.re.tok.job.modulation;
-    slot.two_layers   = re.sol.re.tok.job.nt == 3'd2;
+    modulation        = re.re.tok.job.modulation;
+    slot.two_layers   = re.re.tok.job.nt == 3'd2;
     slot.modulation   = modulation;
     slot.last_pass    = PassLast[modulation];
-    slot.ctx.tok      = re.sol.re.tok;
-    slot.ctx.clip     = re.sol.re.clip;
-    slot.ctx.poisoned = re.sol.re.poisoned;
-    slot.ctx.erase    = re.sol.erase;
-    slot.ctx.k_out    = re.sol.gconst.k_out;
-    slot.cost         = re.cost[1:0];
+    slot.ctx.tok      = re.re.tok;
+    slot.ctx.clip     = re.re.clip;
+    slot.ctx.poisoned = re.re.poisoned;
+    slot.ctx.erase    = re.erase;
+    slot.ctx.k_out    = re.k_out;
+    slot.cost[0]      = line[0].cost;
+    slot.cost[1]      = line[1].cost;
     for (int t = 0; t < 2; t++) begin
-      ltab1 = level_table('0, wide_t'($signed(re.sol.fac[t].l_diag[0])), 1'b0, modulation);
-      ltab2 = level_table('0, wide_t'($signed(re.sol.fac[t].l_diag[1])), 1'b0, modulation);
-      l21_re = level_table('0, wide_t'($signed(re.sol.fac[t].l_off[0][0])), 1'b0, modulation);
-      l21_im = level_table('0, wide_t'($signed(re.sol.fac[t].l_off[0][1])), 1'b0, modulation);
-      dfe_im = level_table('0, wide_t'($signed(re.sol.fac[t].dfe[1])), 1'b0, modulation);
-      dfe_re = wide_t'($signed(re.sol.fac[t].dfe[0]));
-      ztab_re = level_table(wide_t'($signed(re.sol.sol[t].z0[0])), dfe_re, 1'b1, modulation);
-      ztab_im = level_table(wide_t'($signed(re.sol.sol[t].z0[1])), dfe_re, 1'b1, modulation);
-      slot.order[t].c1 = re.sol.sol[t].c[0];
-      slot.order[t].c2 = re.sol.sol[t].c[1];
-      slice[t].threshold = re.slice[t];
+      ltab1 = level_table('0, wide_t'($signed(line[t].diag[0])), 1'b0, modulation);
+      ltab2 = level_table('0, wide_t'($signed(line[t].diag[1])), 1'b0, modulation);
+      l21_re = level_table('0, wide_t'($signed(line[t].l21[0])), 1'b0, modulation);
+      l21_im = level_table('0, wide_t'($signed(line[t].l21[1])), 1'b0, modulation);
+      dfe_im = level_table('0, wide_t'($signed(line[t].dfe[1])), 1'b0, modulation);
+      dfe_re = wide_t'($signed(line[t].dfe[0]));
+      ztab_re = level_table(wide_t'($signed(re.z0[t][0])), dfe_re, 1'b1, modulation);
+      ztab_im = level_table(wide_t'($signed(re.z0[t][1])), dfe_re, 1'b1, modulation);
+      slot.order[t].c1 = re.c[t][0];
+      slot.order[t].c2 = re.c[t][1];
+      slice[t].threshold = threshold[t];
       for (int j = 0; j < MaxLevels; j++) begin
         slot.order[t].ltab1[j]  = ltab1[j][ProdW-1:0];
         slot.order[t].ltab2[j]  = ltab2[j][ProdW-1:0];
@@ -176,6 +199,7 @@ module vol_sweep
       end
     end
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Step a slot pointer
   function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
@@ -254,14 +278,83 @@ module vol_sweep
   vol_lane_in_t [Lanes-1:0] lane_d;
   vol_lane_in_t [Lanes-1:0] lane_q;
 
+  // ---------------------------------------------------------------------------
+  // Table store
+  // ---------------------------------------------------------------------------
+
+  line_word_t line_wdata;
+  line_word_t [1:0] line_rdata;
+  slice_word_t [1:0][1:0] slice_rdata;
+  logic store_read_q;
+  logic [TabSlotW-1:0] store_slot_q;
+  logic store_match;
+
+  assign line_wdata.cost = tab_i.cost;
+  assign line_wdata.diag = tab_i.diag;
+  assign line_wdata.l21  = tab_i.fac[0][0];
+  assign line_wdata.dfe  = tab_i.dfe;
+
+  // Read the slot of the waiting record every cycle, and accept it once the words
+  // of its own slot are out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_read_q <= 1'b0;
+    end else begin
+      store_read_q <= re_valid_i && !accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    store_slot_q <= re_i.slot;
+  end
+
+  assign store_match = store_read_q && (store_slot_q == re_i.slot);
+
+  for (genvar order = 0; order < 2; order++) begin : g_line_bank
+    vol_ram_1r1w #(
+        .Width($bits(line_word_t)),
+        .Depth(TabSlots)
+    ) u_line_ram (
+        .clk_i  (clk_i),
+        .we_i   (tab_valid_i && tab_i.index == TabIndexW'(order)),
+        .waddr_i(StorePtrW'(tab_i.slot)),
+        .wdata_i(line_wdata),
+        .re_i   (re_valid_i),
+        .raddr_i(StorePtrW'(re_i.slot)),
+        .rdata_o(line_rdata[order])
+    );
+
+    for (genvar axis = 0; axis < 2; axis++) begin : g_slice_bank
+      vol_ram_1r1w #(
+          .Width($bits(slice_word_t)),
+          .Depth(TabSlots)
+      ) u_slice_ram (
+          .clk_i  (clk_i),
+          .we_i   (slc_valid_i && slc_i.order == 1'(order) && slc_i.axis == 1'(axis)),
+          .waddr_i(StorePtrW'(slc_i.slot)),
+          .wdata_i(slc_i.threshold),
+          .re_i   (re_valid_i),
+          .raddr_i(StorePtrW'(re_i.slot)),
+          .rdata_o(slice_rdata[order][axis])
+      );
+    end
+  end
+
+  // Free the store slot once its words are in a lane slot
+  assign free_o = accept;
+
+  // ---------------------------------------------------------------------------
+  // Lane slots
+  // ---------------------------------------------------------------------------
+
   // Accept an RE into a free slot
-  assign re_two_layers = re_i.sol.re.tok.job.nt == 3'd2;
-  assign re_ready_o = (32'(slot_count_q) < SlotCount) && llr_credit_i
+  assign re_two_layers = re_i.re.tok.job.nt == 3'd2;
+  assign re_ready_o = store_match && (32'(slot_count_q) < SlotCount) && llr_credit_i
       && (32'(flight_q) < LaneReInFlight) && (flight_q == '0 || re_two_layers == flight_two_q);
   assign accept = re_valid_i && re_ready_o;
 
   always_comb begin
-    build_slot(re_i, slot_new, slice_new);
+    build_slot(re_i, line_rdata, slice_rdata, slot_new, slice_new);
   end
 
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_slot
@@ -520,9 +613,47 @@ module vol_sweep
   else $error("vol_sweep: RE changed while waiting");
 
   // Only exact-mode REs of one or two layers
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> re_i.sol.re.tok.job.mode ==
-                   ModeExact && (re_i.sol.re.tok.job.nt == 3'd1 || re_i.sol.re.tok.job.nt == 3'd2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> re_i.re.tok.job.mode ==
+                   ModeExact && (re_i.re.tok.job.nt == 3'd1 || re_i.re.tok.job.nt == 3'd2))
   else $error("vol_sweep: RE outside exact mode with one or two layers");
+
+  // Store slots are written only while free, in the order of the records, and an RE
+  // takes its slot only after every word it reads is written
+  logic [StorePtrW-1:0] expect_slot_q;
+  logic [TabSlots-1:0][1:0] line_filled_q;
+  logic [TabSlots-1:0][3:0] slice_filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_slot_q  <= '0;
+      line_filled_q  <= '0;
+      slice_filled_q <= '0;
+    end else begin
+      if (tab_valid_i) begin
+        line_filled_q[tab_i.slot][tab_i.index[0]] <= 1'b1;
+      end
+      if (slc_valid_i) begin
+        slice_filled_q[slc_i.slot][{slc_i.order, slc_i.axis}] <= 1'b1;
+      end
+      if (accept) begin
+        expect_slot_q <= (32'(expect_slot_q) == TabSlots - 1) ? '0 : expect_slot_q + 1'b1;
+        line_filled_q[re_i.slot] <= '0;
+        slice_filled_q[re_i.slot] <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tab_valid_i |->
+                   32'(tab_i.slot) < TabSlots && tab_i.index < 2 &&
+                   !line_filled_q[tab_i.slot][tab_i.index[0]])
+  else $error("vol_sweep: table line into a slot in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slc_valid_i |->
+                   32'(slc_i.slot) < TabSlots && !slice_filled_q[slc_i.slot][{slc_i.order, slc_i.axis}])
+  else $error("vol_sweep: slice line into a slot in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |->
+                   re_i.slot == TabSlotW'(expect_slot_q) && line_filled_q[re_i.slot][0] &&
+                   (!re_two_layers || line_filled_q[re_i.slot][1]) && slice_filled_q[re_i.slot] == 4'hF)
+  else $error("vol_sweep: RE taken before its tables");
 
   // Credit and in-flight limits
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> llr_credit_i)
@@ -562,7 +693,7 @@ module vol_sweep
   else $error("vol_sweep: depth-2 pass without its slice");
 
   // Thresholds in use are non-decreasing
-  function automatic logic thresholds_ordered(vol_slice_tab_t slice, vol_mod_e modulation);
+  function automatic logic thresholds_ordered(slice_word_t [1:0][1:0] slice, vol_mod_e modulation);
     logic ordered;
     logic [4:0] levels;
     logic signed [ZW-1:0] lower;
@@ -584,7 +715,7 @@ module vol_sweep
   endfunction
 
   logic re_ordered;
-  assign re_ordered = thresholds_ordered(re_i.slice, re_i.sol.re.tok.job.modulation);
+  assign re_ordered = thresholds_ordered(slice_rdata, re_i.re.tok.job.modulation);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && re_two_layers |-> re_ordered)
   else $error("vol_sweep: slice thresholds out of order");

@@ -11,9 +11,18 @@ module vol_trellis
     input logic re_valid_i,
     output logic re_ready_o,
     input vol_re_cost_t re_i,
+    input logic tab_valid_i,
+    input vol_tab_line_t tab_i,
+    input logic slc_valid_i,
+    input vol_tab_slice_t slc_i,
+    output logic ctx_free_o,
     output logic sweep_re_valid_o,
     input logic sweep_re_ready_i,
     output vol_re_cost_t sweep_re_o,
+    output logic sweep_tab_valid_o,
+    output vol_tab_line_t sweep_tab_o,
+    output logic sweep_slc_valid_o,
+    output vol_tab_slice_t sweep_slc_o,
     input logic sweep_pass_valid_i,
     input vol_pass_t sweep_pass_i,
     input vol_lane_in_t [Cfg.lanes-1:0] sweep_lane_i,
@@ -43,6 +52,7 @@ module vol_trellis
 
   logic drive_valid;
   logic drive_ready;
+  logic drive_tab_valid;
   logic drive_idle;
   logic drive_pass_valid;
   vol_pass_t drive_pass;
@@ -95,7 +105,7 @@ module vol_trellis
   // ---------------------------------------------------------------------------
 
   // Switch the lanes only when the other mode has left them
-  assign trellis_re = re_i.sol.re.tok.job.mode == ModeTrellis;
+  assign trellis_re = re_i.re.tok.job.mode == ModeTrellis;
   assign sweep_accept = sweep_re_valid_o && sweep_re_ready_i;
   assign exact_done = lane_res_valid && !mode_trellis_q && lane_res_pass.final_pass &&
       lane_res_pass.last_pass;
@@ -109,7 +119,7 @@ module vol_trellis
           (mode_trellis_q ? drive_idle : exact_open_q == '0)) begin
         mode_trellis_q <= trellis_re;
       end
-      exact_open_q <= exact_open_q + (sweep_accept ? OpenW'(re_i.sol.re.tok.job.nt) : '0) -
+      exact_open_q <= exact_open_q + (sweep_accept ? OpenW'(re_i.re.tok.job.nt) : '0) -
           OpenW'(exact_done);
     end
   end
@@ -119,6 +129,16 @@ module vol_trellis
   assign drive_valid = re_valid_i && trellis_re && mode_trellis_q;
   assign re_ready_o = trellis_re ? mode_trellis_q && drive_ready :
       !mode_trellis_q && sweep_re_ready_i;
+
+  // Send table lines to the store of their unit
+  // Lines go ahead of their records and need no lane ownership, because every line
+  // targets a slot that its unit has freed.
+  assign drive_tab_valid = tab_valid_i && (tab_i.dest == TabDrive);
+  assign sweep_tab_valid_o = tab_valid_i && (tab_i.dest == TabSweep);
+  assign sweep_tab_o = tab_i;
+  assign sweep_slc_valid_o = slc_valid_i;
+  assign sweep_slc_o = slc_i;
+  assign ctx_free_o = out_release;
 
   // ---------------------------------------------------------------------------
   // Search contexts and lane drive
@@ -132,6 +152,8 @@ module vol_trellis
       .re_valid_i  (drive_valid),
       .re_ready_o  (drive_ready),
       .re_i        (re_i),
+      .tab_valid_i (drive_tab_valid),
+      .tab_i       (tab_i),
       .llr_credit_i(llr_credit_i),
       .idle_o      (drive_idle),
       .pass_valid_o(drive_pass_valid),
@@ -279,6 +301,10 @@ module vol_trellis
       re_i
   ))
   else $error("vol_trellis: RE changed while waiting");
+
+  // Linear lines stay in the LLR unit
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tab_valid_i |-> tab_i.dest != TabLinear)
+  else $error("vol_trellis: linear table line");
 
   // Context travels with every pass
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_ctx_valid_i == sweep_pass_valid_i)

@@ -10,7 +10,12 @@ module vol_trellis_drive
     input logic rst_ni,
     input logic re_valid_i,
     output logic re_ready_o,
+    // The linear-mode fields and the sweep's targets are not read
+    // verilator lint_off UNUSEDSIGNAL
     input vol_re_cost_t re_i,
+    input logic tab_valid_i,
+    input vol_tab_line_t tab_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic llr_credit_i,
     output logic idle_o,
     output logic pass_valid_o,
@@ -44,23 +49,21 @@ module vol_trellis_drive
   localparam int unsigned SetAddrW = TrCtxW + TrSetW;
   localparam int unsigned CostW = 2 * MaxLevels * MetricW;
   localparam int unsigned LaneSetW = $bits(vol_tr_lane_set_t);
-  localparam int unsigned HeadW = 2 * $bits(vol_tr_head_t);
+  localparam int unsigned HeadW = 2 * LW;
+  localparam int unsigned TargetW = MaxOrders * MaxLayers * 2 * CW;
   localparam int unsigned WideW = ProdW;
 
   typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_t;
+  typedef logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] target_t;
 
-  // RE fields held while its steps are written
+  // Job fields of a started RE, for its search shape
   typedef struct packed {
     logic [2:0] nt;
     vol_mod_e modulation;
     logic purge_en;
     logic [4:0] u;
     logic [4:0] p;
-    logic [MaxOrders-1:0][MaxLayers-1:0][LW-1:0] l_diag;
-    logic [MaxOrders-1:0][5:0][1:0][LW-1:0] l_off;
-    logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] c;
-    vol_cost_tab_t cost;
-  } hold_t;
+  } job_t;
 
   // Search shape of one depth
   typedef struct packed {
@@ -201,8 +204,7 @@ module vol_trellis_drive
   // ---------------------------------------------------------------------------
 
   logic [TrContexts-1:0] ctx_valid_q;
-  logic [TrContexts-1:0] ctx_head_ok_q;
-  logic [TrContexts-1:0] ctx_thr_ok_q;
+  logic [TrContexts-1:0] ctx_info_ok_q;
   ctx_info_t [TrContexts-1:0] ctx_info_q;
   logic [TrContexts-1:0][MaxOrders-1:0][MetricW-1:0] ctx_thr_q;
   vol_llr_ctx_t [TrContexts-1:0] ctx_llr_q;
@@ -214,112 +216,45 @@ module vol_trellis_drive
   logic [TrCtxW-1:0] last_ptr_q;
   logic [2:0] last_count_q;
 
-  logic intake_q;
-  logic [TrPairW-1:0] intake_pair_q;
-  logic [TrCtxW-1:0] intake_ctx_q;
   logic start;
-  logic intake_done;
-  // Only the ordering, depth and partial sum fields of the steps are read here
-  // verilator lint_off UNUSEDSIGNAL
-  vol_tr_step_t [1:0] intake_info;
-  // verilator lint_on UNUSEDSIGNAL
   logic [2:0] re_nt;
-  hold_t hold_q;
+  logic shape_q;
+  logic [TrCtxW-1:0] shape_ctx_q;
+  job_t shape_job_q;
 
-  logic thr_done;
-  logic [TrCtxW-1:0] thr_ctx;
-  logic [MaxOrders-1:0][MetricW-1:0] thr_value;
-
-  assign re_nt = re_i.sol.re.tok.job.nt;
+  assign re_nt = re_i.re.tok.job.nt;
 
   // Take an RE with credit and a free context
-  // The RE is held while its steps are written one per cycle. An RE has no more steps
-  // than passes, so the writes end within its slot and the next RE never waits on them.
-  assign intake_done = intake_q && ({intake_pair_q, 1'b1} >= step_count(hold_q.nt) - 1'b1);
-  assign start = re_valid_i && (!intake_q || intake_done) && llr_credit_i &&
-      (32'(count_q) < Flight);
+  // Its step pivots, factors and costs are already in the context's memories, written
+  // by the table lines that went ahead of it.
+  assign start = re_valid_i && llr_credit_i && (32'(count_q) < Flight);
   assign re_ready_o = start;
-  assign idle_o = (count_q == '0) && !intake_q;
-  assign intake_info[0] = step_info(hold_q.nt, {intake_pair_q, 1'b0});
-  assign intake_info[1] = step_info(hold_q.nt, {intake_pair_q, 1'b1});
+  assign idle_o = (count_q == '0);
 
+  // Keep the job fields for the search shape, derived one cycle later off the input path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      intake_q      <= 1'b0;
-      intake_pair_q <= '0;
-      intake_ctx_q  <= '0;
+      shape_q <= 1'b0;
     end else begin
-      if (start) begin
-        intake_q      <= 1'b1;
-        intake_pair_q <= '0;
-        intake_ctx_q  <= head_q;
-      end else if (intake_done) begin
-        intake_q <= 1'b0;
-      end else if (intake_q) begin
-        intake_pair_q <= intake_pair_q + 1'b1;
-      end
+      shape_q <= start;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      hold_q.nt <= re_nt;
-      hold_q.modulation <= re_i.sol.re.tok.job.modulation;
-      hold_q.purge_en <= re_i.sol.re.tok.job.purge_en;
-      hold_q.u <= re_i.sol.re.tok.job.u;
-      hold_q.p <= re_i.sol.re.tok.job.p;
-      hold_q.cost <= re_i.cost;
-      for (int t = 0; t < MaxOrders; t++) begin
-        hold_q.l_diag[t] <= re_i.sol.fac[t].l_diag;
-        hold_q.l_off[t]  <= re_i.sol.fac[t].l_off;
-        hold_q.c[t]      <= re_i.sol.sol[t].c;
-      end
+      shape_ctx_q <= head_q;
+      shape_job_q.nt <= re_nt;
+      shape_job_q.modulation <= re_i.re.tok.job.modulation;
+      shape_job_q.purge_en <= re_i.re.tok.job.purge_en;
+      shape_job_q.u <= re_i.re.tok.job.u;
+      shape_job_q.p <= re_i.re.tok.job.p;
     end
   end
 
-  // Write the step headers and factors two steps per cycle, and one cost table
-  vol_tr_head_t [1:0] head_wdata;
-  vol_tr_fac_t [1:0] fac_wdata;
-  cost_t cost_wdata;
-
-  always_comb begin
-    logic [5:0][1:0][LW-1:0] l_off;
-    for (int half = 0; half < 2; half++) begin
-      head_wdata[half].c = hold_q.c[intake_info[half].order][intake_info[half].depth];
-      head_wdata[half].l_diag = hold_q.l_diag[intake_info[half].order][intake_info[half].depth];
-      fac_wdata[half] = '0;
-      for (int q = 0; q < TrParts; q++) begin
-        l_off = hold_q.l_off[intake_info[half].out_order[q]];
-        if (intake_info[half].out_valid[q]) begin
-          fac_wdata[half][q] =
-              factor_at(l_off, intake_info[half].out_row[q], intake_info[half].depth);
-        end
-        if (q >= 2 && intake_info[half].out_rebuild[q]) begin
-          fac_wdata[half][q+2] =
-              factor_at(l_off, intake_info[half].out_row[q], intake_info[half].depth - 2'd1);
-        end
-      end
-    end
-    cost_wdata = hold_q.cost[intake_pair_q[LayerW-1:0]];
-  end
-
-  assign fac_we_o   = intake_q;
-  assign fac_addr_o = {intake_ctx_q, intake_pair_q};
-  assign fac_o      = fac_wdata;
-
-  // Purge thresholds of every ordering
-  vol_trellis_thr #(
-      .tag_t(logic [TrCtxW-1:0])
-  ) u_thr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (start),
-      .tag_i      (head_q),
-      .re_i       (re_i),
-      .done_o     (thr_done),
-      .tag_o      (thr_ctx),
-      .threshold_o(thr_value)
-  );
+  // Pass the partial sum factors of the lines to the update
+  assign fac_we_o   = tab_valid_i;
+  assign fac_addr_o = {TrCtxW'(tab_i.slot), TrPairW'(tab_i.index)};
+  assign fac_o      = tab_i.fac;
 
   // ---------------------------------------------------------------------------
   // Step choice
@@ -375,7 +310,7 @@ module vol_trellis_drive
       if (take && cand_q.ctx == TrCtxW'(c)) begin
         eligible[c][cand_q.step] = 1'b0;
       end
-      if (!(ctx_valid_q[c] && ctx_head_ok_q[c] && ctx_thr_ok_q[c])) begin
+      if (!(ctx_valid_q[c] && ctx_info_ok_q[c])) begin
         eligible[c] = '0;
       end
       if (!(TrCtxW'(c) == last_ptr_q && (32'(1) << last_passes_log2) > 32'(space_next))) begin
@@ -477,8 +412,7 @@ module vol_trellis_drive
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_valid_q   <= '0;
-      ctx_head_ok_q <= '0;
-      ctx_thr_ok_q  <= '0;
+      ctx_info_ok_q <= '0;
       ready_q       <= '0;
       issued_q      <= '0;
       head_q        <= '0;
@@ -489,17 +423,13 @@ module vol_trellis_drive
     end else begin
       if (start) begin
         ctx_valid_q[head_q]   <= 1'b1;
-        ctx_head_ok_q[head_q] <= 1'b0;
-        ctx_thr_ok_q[head_q]  <= 1'b0;
+        ctx_info_ok_q[head_q] <= 1'b0;
         ready_q[head_q]       <= step_roots(re_nt);
         issued_q[head_q]      <= '0;
         head_q                <= head_q + 1'b1;
       end
-      if (intake_done) begin
-        ctx_head_ok_q[intake_ctx_q] <= 1'b1;
-      end
-      if (thr_done) begin
-        ctx_thr_ok_q[thr_ctx] <= 1'b1;
+      if (shape_q) begin
+        ctx_info_ok_q[shape_ctx_q] <= 1'b1;
       end
       if (take) begin
         issued_q[cand_q.ctx][cand_q.step] <= 1'b1;
@@ -523,21 +453,18 @@ module vol_trellis_drive
     end
   end
 
-  // Derive the search shape from the held job fields, off the input path
   always_ff @(posedge clk_i) begin
-    if (intake_q && intake_pair_q == '0) begin
-      ctx_info_q[intake_ctx_q] <=
-          build_info(hold_q.nt, hold_q.modulation, hold_q.purge_en, hold_q.u, hold_q.p);
+    if (shape_q) begin
+      ctx_info_q[shape_ctx_q] <= build_info(shape_job_q.nt, shape_job_q.modulation,
+                                            shape_job_q.purge_en, shape_job_q.u, shape_job_q.p);
     end
     if (start) begin
-      ctx_llr_q[head_q].tok <= re_i.sol.re.tok;
-      ctx_llr_q[head_q].clip <= re_i.sol.re.clip;
-      ctx_llr_q[head_q].poisoned <= re_i.sol.re.poisoned;
-      ctx_llr_q[head_q].erase <= re_i.sol.erase;
-      ctx_llr_q[head_q].k_out <= re_i.sol.gconst.k_out;
-    end
-    if (thr_done) begin
-      ctx_thr_q[thr_ctx] <= thr_value;
+      ctx_llr_q[head_q].tok <= re_i.re.tok;
+      ctx_llr_q[head_q].clip <= re_i.re.clip;
+      ctx_llr_q[head_q].poisoned <= re_i.re.poisoned;
+      ctx_llr_q[head_q].erase <= re_i.erase;
+      ctx_llr_q[head_q].k_out <= re_i.k_out;
+      ctx_thr_q[head_q] <= re_i.threshold;
     end
   end
 
@@ -549,7 +476,8 @@ module vol_trellis_drive
 
   logic read_first_q;
   logic read_set_q;
-  vol_tr_head_t [1:0] head_rdata;
+  logic [1:0][LW-1:0] head_rdata;
+  target_t target_rdata;
   cost_t cost_rdata;
   vol_tr_lane_set_t set_rdata;
 
@@ -564,27 +492,43 @@ module vol_trellis_drive
     end
   end
 
+  // Step pivots by pair, written by the table lines
   vol_ram_1r1w #(
       .Width(HeadW),
       .Depth(TrContexts * 8)
   ) u_head_ram (
       .clk_i  (clk_i),
-      .we_i   (intake_q),
-      .waddr_i(HeadAddrW'({intake_ctx_q, intake_pair_q})),
-      .wdata_i(head_wdata),
+      .we_i   (tab_valid_i),
+      .waddr_i(HeadAddrW'({TrCtxW'(tab_i.slot), TrPairW'(tab_i.index)})),
+      .wdata_i(tab_i.diag),
       .re_i   (read_first_q),
       .raddr_i(HeadAddrW'({a_q.meta.ctx, a_q.meta.step[TrStepW-1:1]})),
       .rdata_o(head_rdata)
   );
 
+  // Substitution targets of every ordering and depth, written with the record
+  vol_ram_1r1w #(
+      .Width(TargetW),
+      .Depth(TrContexts)
+  ) u_target_ram (
+      .clk_i  (clk_i),
+      .we_i   (start),
+      .waddr_i(head_q),
+      .wdata_i(re_i.c),
+      .re_i   (read_first_q),
+      .raddr_i(a_q.meta.ctx),
+      .rdata_o(target_rdata)
+  );
+
+  // Costs by layer, written by the table lines
   vol_ram_1r1w #(
       .Width(CostW),
       .Depth(TrContexts * MaxLayers)
   ) u_cost_ram (
       .clk_i  (clk_i),
-      .we_i   (intake_q && intake_pair_q < TrPairW'(MaxLayers)),
-      .waddr_i(CostAddrW'({intake_ctx_q, intake_pair_q[LayerW-1:0]})),
-      .wdata_i(cost_wdata),
+      .we_i   (tab_valid_i && tab_i.cost_valid),
+      .waddr_i(CostAddrW'({TrCtxW'(tab_i.slot), tab_i.index[LayerW-1:0]})),
+      .wdata_i(tab_i.cost),
       .re_i   (read_first_q),
       .raddr_i(CostAddrW'({a_q.meta.ctx, a_q.info.layer})),
       .rdata_o(cost_rdata)
@@ -609,7 +553,8 @@ module vol_trellis_drive
 
   logic b_valid_q;
   token_t b_q;
-  vol_tr_head_t [1:0] head_buf_q;
+  logic [1:0][LW-1:0] head_buf_q;
+  logic [1:0][CW-1:0] target_buf_q;
   cost_t cost_buf_q;
   vol_tr_lane_set_t set_buf_q;
 
@@ -624,9 +569,10 @@ module vol_trellis_drive
   always_ff @(posedge clk_i) begin
     b_q <= a_q;
     if (b_valid_q && b_q.first) begin
-      head_buf_q <= head_rdata;
-      cost_buf_q <= cost_rdata;
-      set_buf_q  <= set_rdata;
+      head_buf_q   <= head_rdata;
+      target_buf_q <= target_rdata[b_q.info.order][b_q.info.depth];
+      cost_buf_q   <= cost_rdata;
+      set_buf_q    <= set_rdata;
     end
   end
 
@@ -659,11 +605,11 @@ module vol_trellis_drive
     logic signed [WideW-1:0] product;
     if (c_valid_q && c_q.first) begin
       for (int j = 0; j < MaxLevels; j++) begin
-        product = $signed(head_buf_q[c_q.meta.step[0]].l_diag) *
+        product = $signed(head_buf_q[c_q.meta.step[0]]) *
             level_amp(LevelW'(j), c_q.meta.modulation);
         ltab_q[j] <= (5'(j) < levels_per_axis(c_q.meta.modulation)) ? ProdW'(product) : '0;
       end
-      target_q <= head_buf_q[c_q.meta.step[0]].c;
+      target_q <= target_buf_q;
       cost_q   <= cost_buf_q;
       for (int k = 0; k < TrSlots; k++) begin
         if (c_q.info.depth == 2'd0) begin
@@ -780,11 +726,37 @@ module vol_trellis_drive
   else $error("vol_trellis_drive: RE changed while waiting");
 
   // Only trellis REs of a legal shape
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> re_i.sol.re.tok.job.mode ==
-                   ModeTrellis && re_nt >= 3'd1 && re_nt <= 3'd4 && re_i.sol.re.tok.job.u != '0 &&
-                   re_i.sol.re.tok.job.p != '0 &&
-                   32'(re_i.sol.re.tok.job.u) * 32'(re_i.sol.re.tok.job.p) <= TrSlots)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> re_i.re.tok.job.mode ==
+                   ModeTrellis && re_nt >= 3'd1 && re_nt <= 3'd4 && re_i.re.tok.job.u != '0 &&
+                   re_i.re.tok.job.p != '0 &&
+                   32'(re_i.re.tok.job.u) * 32'(re_i.re.tok.job.p) <= TrSlots)
   else $error("vol_trellis_drive: RE outside the trellis shapes");
+
+  // Table lines go only into free contexts, and an RE finds every line of its context
+  logic [TrContexts-1:0][7:0] ctx_lines_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_lines_q <= '0;
+    end else begin
+      if (tab_valid_i) begin
+        ctx_lines_q[tab_i.slot[TrCtxW-1:0]][tab_i.index] <= 1'b1;
+      end
+      if (start) begin
+        ctx_lines_q[head_q] <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tab_valid_i |->
+                   !ctx_valid_q[tab_i.slot[TrCtxW-1:0]] && 32'(tab_i.index) < 8)
+  else $error("vol_trellis_drive: table line into a live context");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> TrCtxW'(re_i.slot) == head_q &&
+                   ctx_lines_q[head_q] ==
+                   8'((1 << ((32'(step_count(
+      re_nt
+  )) + 1) / 2)) - 1))
+  else $error("vol_trellis_drive: RE started before the lines of its context");
 
   // Contexts never overflow and start with credit
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Flight)
