@@ -132,13 +132,29 @@ module vol_top
   logic mf_llr_re_ready;
   vol_re_sol_t mf_llr_re;
 
+  logic llr_chbuf_rd_valid;
+  logic llr_chbuf_rd_ready;
+  vol_chb_rd_t llr_chbuf_rd;
+  logic chbuf_llr_rsp_valid;
+  vol_chb_fac_t chbuf_llr_rsp;
+
   logic llr_trellis_re_valid;
   logic llr_trellis_re_ready;
   vol_re_cost_t llr_trellis_re;
+  logic llr_trellis_tab_valid;
+  vol_tab_line_t llr_trellis_tab;
+  logic llr_trellis_slc_valid;
+  vol_tab_slice_t llr_trellis_slc;
+  logic trellis_llr_ctx_free;
+  logic sweep_llr_free;
 
   logic trellis_sweep_re_valid;
   logic trellis_sweep_re_ready;
   vol_re_cost_t trellis_sweep_re;
+  logic trellis_sweep_tab_valid;
+  vol_tab_line_t trellis_sweep_tab;
+  logic trellis_sweep_slc_valid;
+  vol_tab_slice_t trellis_sweep_slc;
 
   logic sweep_trellis_pass_valid;
   vol_pass_t sweep_trellis_pass;
@@ -385,31 +401,106 @@ module vol_top
       .re_o      (mf_llr_re)
   );
 
+  // Factor read port, answered from the record of the matched filter
+  // The queue holds the factors and constants of the REs that the LLR unit has
+  // taken but not yet asked for, and the ready drops one cycle in seven, as a
+  // shared port can.
+  localparam int unsigned StandDepth = 4;
+  localparam int unsigned StandPtrW = $clog2(StandDepth);
+
+  vol_chb_fac_t [StandDepth-1:0] stand_fac_q;
+  vol_chb_rd_t [StandDepth-1:0] stand_rd_q;
+  logic [StandPtrW-1:0] stand_write_q;
+  logic [StandPtrW-1:0] stand_read_q;
+  logic [StandPtrW:0] stand_count_q;
+  logic [2:0] stand_phase_q;
+  logic stand_push;
+  logic stand_pop;
+  logic [ChbReadLatency-1:0] stand_valid_q;
+  vol_chb_fac_t [ChbReadLatency-1:0] stand_rsp_q;
+
+  assign stand_push = mf_llr_re_valid && mf_llr_re_ready;
+  assign stand_pop = llr_chbuf_rd_valid && llr_chbuf_rd_ready;
+  assign llr_chbuf_rd_ready = (stand_phase_q != 3'd6) && (stand_count_q != '0);
+  assign chbuf_llr_rsp_valid = stand_valid_q[ChbReadLatency-1];
+  assign chbuf_llr_rsp = stand_rsp_q[ChbReadLatency-1];
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      stand_write_q <= '0;
+      stand_read_q  <= '0;
+      stand_count_q <= '0;
+      stand_phase_q <= '0;
+      stand_valid_q <= '0;
+    end else begin
+      stand_write_q <= stand_write_q + StandPtrW'(stand_push);
+      stand_read_q  <= stand_read_q + StandPtrW'(stand_pop);
+      stand_count_q <= stand_count_q + (StandPtrW + 1)'(stand_push) - (StandPtrW + 1)'(stand_pop);
+      stand_phase_q <= (stand_phase_q == 3'd6) ? '0 : stand_phase_q + 3'd1;
+      stand_valid_q <= {stand_valid_q[ChbReadLatency-2:0], stand_pop};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stand_push) begin
+      stand_fac_q[stand_write_q].fac <= mf_llr_re.fac;
+      stand_fac_q[stand_write_q].pivot <= '0;
+      stand_fac_q[stand_write_q].erase <= mf_llr_re.erase;
+      stand_fac_q[stand_write_q].gconst <= mf_llr_re.gconst;
+      stand_rd_q[stand_write_q].half <= mf_llr_re.re.tok.half;
+      stand_rd_q[stand_write_q].est <= mf_llr_re.re.tok.est;
+      stand_rd_q[stand_write_q].last_sym <= mf_llr_re.re.tok.last_sym;
+      stand_rd_q[stand_write_q].last_group <= mf_llr_re.re.tok.last_group;
+    end
+    stand_rsp_q <= {stand_rsp_q[ChbReadLatency-2:0], stand_fac_q[stand_read_q]};
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_n) stand_count_q <= (StandPtrW + 1)'(StandDepth))
+  else $error("vol_top: factor read queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_n) llr_chbuf_rd_valid |-> stand_count_q != '0)
+  else $error("vol_top: factor read for an RE the LLR unit never took");
+  assert property (@(posedge clk_i) disable iff (!rst_n) stand_pop |-> llr_chbuf_rd ==
+                   stand_rd_q[stand_read_q])
+  else $error("vol_top: factor read out of RE order");
+`endif
+
   vol_llr #(
       .Cfg(Cfg)
   ) u_llr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .re_valid_i    (mf_llr_re_valid),
-      .re_ready_o    (mf_llr_re_ready),
-      .re_i          (mf_llr_re),
-      .prior_valid_i (dma_rec_valid[RdPrior]),
-      .prior_ready_o (dma_rec_ready[RdPrior]),
-      .prior_i       (dma_rec[RdPrior]),
-      .re_valid_o    (llr_trellis_re_valid),
-      .re_ready_i    (llr_trellis_re_ready),
-      .re_o          (llr_trellis_re),
-      .final_valid_i (trellis_llr_final_valid),
-      .final_pass_i  (trellis_llr_final_pass),
-      .final_ctx_i   (trellis_llr_final_ctx),
-      .final_metric_i(trellis_llr_final_metric),
-      .re_credit_o   (llr_re_credit),
-      .beat_valid_o  (llr_dma_beat_valid),
-      .beat_ready_i  (llr_dma_beat_ready),
-      .beat_o        (llr_dma_beat),
-      .erase_valid_o (llr_erase_valid),
-      .erase_jseq_o  (llr_erase_jseq),
-      .erase_count_o (llr_erase_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .re_valid_i     (mf_llr_re_valid),
+      .re_ready_o     (mf_llr_re_ready),
+      .re_i           (mf_llr_re),
+      .prior_valid_i  (dma_rec_valid[RdPrior]),
+      .prior_ready_o  (dma_rec_ready[RdPrior]),
+      .prior_i        (dma_rec[RdPrior]),
+      .chb_rd_valid_o (llr_chbuf_rd_valid),
+      .chb_rd_ready_i (llr_chbuf_rd_ready),
+      .chb_rd_o       (llr_chbuf_rd),
+      .chb_rsp_valid_i(chbuf_llr_rsp_valid),
+      .chb_rsp_i      (chbuf_llr_rsp),
+      .tab_valid_o    (llr_trellis_tab_valid),
+      .tab_o          (llr_trellis_tab),
+      .slc_valid_o    (llr_trellis_slc_valid),
+      .slc_o          (llr_trellis_slc),
+      .drive_free_i   (trellis_llr_ctx_free),
+      .sweep_free_i   (sweep_llr_free),
+      .re_valid_o     (llr_trellis_re_valid),
+      .re_ready_i     (llr_trellis_re_ready),
+      .re_o           (llr_trellis_re),
+      .final_valid_i  (trellis_llr_final_valid),
+      .final_pass_i   (trellis_llr_final_pass),
+      .final_ctx_i    (trellis_llr_final_ctx),
+      .final_metric_i (trellis_llr_final_metric),
+      .re_credit_o    (llr_re_credit),
+      .beat_valid_o   (llr_dma_beat_valid),
+      .beat_ready_i   (llr_dma_beat_ready),
+      .beat_o         (llr_dma_beat),
+      .erase_valid_o  (llr_erase_valid),
+      .erase_jseq_o   (llr_erase_jseq),
+      .erase_count_o  (llr_erase_count)
   );
 
   vol_trellis #(
@@ -420,9 +511,18 @@ module vol_top
       .re_valid_i        (llr_trellis_re_valid),
       .re_ready_o        (llr_trellis_re_ready),
       .re_i              (llr_trellis_re),
+      .tab_valid_i       (llr_trellis_tab_valid),
+      .tab_i             (llr_trellis_tab),
+      .slc_valid_i       (llr_trellis_slc_valid),
+      .slc_i             (llr_trellis_slc),
+      .ctx_free_o        (trellis_llr_ctx_free),
       .sweep_re_valid_o  (trellis_sweep_re_valid),
       .sweep_re_ready_i  (trellis_sweep_re_ready),
       .sweep_re_o        (trellis_sweep_re),
+      .sweep_tab_valid_o (trellis_sweep_tab_valid),
+      .sweep_tab_o       (trellis_sweep_tab),
+      .sweep_slc_valid_o (trellis_sweep_slc_valid),
+      .sweep_slc_o       (trellis_sweep_slc),
       .sweep_pass_valid_i(sweep_trellis_pass_valid),
       .sweep_pass_i      (sweep_trellis_pass),
       .sweep_lane_i      (sweep_trellis_lane),
@@ -449,6 +549,11 @@ module vol_top
       .re_valid_i  (trellis_sweep_re_valid),
       .re_ready_o  (trellis_sweep_re_ready),
       .re_i        (trellis_sweep_re),
+      .tab_valid_i (trellis_sweep_tab_valid),
+      .tab_i       (trellis_sweep_tab),
+      .slc_valid_i (trellis_sweep_slc_valid),
+      .slc_i       (trellis_sweep_slc),
+      .free_o      (sweep_llr_free),
       .pass_valid_o(sweep_trellis_pass_valid),
       .pass_o      (sweep_trellis_pass),
       .lane_o      (sweep_trellis_lane),
