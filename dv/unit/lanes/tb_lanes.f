@@ -1,6 +1,7 @@
 rtl/vol_pkg.sv
 rtl/vol_ram_1r1w.sv
 rtl/vol_trellis_pkg.sv
+dv/unit/common/tb_back_pkg.sv
 rtl/vol_trellis_lane.sv
 rtl/vol_trellis_lanes.sv
 rtl/vol_trellis_sel_merge.sv

@@ -2,6 +2,7 @@
 
 module tb_lanes;
   import vol_pkg::*;
+  import tb_back_pkg::*;
 
   parameter int Layout = 0;
   parameter int RandomRes = 400;
@@ -64,11 +65,21 @@ module tb_lanes;
   logic re_valid;
   logic re_ready;
   vol_re_cost_t re;
+  logic tab_valid;
+  vol_tab_line_t tab;
+  logic slc_valid;
+  vol_tab_slice_t slc;
+  logic ctx_free;
   logic llr_credit;
 
   logic sweep_re_valid;
   logic sweep_re_ready;
   vol_re_cost_t sweep_re;
+  logic sweep_tab_valid;
+  vol_tab_line_t sweep_tab;
+  logic sweep_slc_valid;
+  vol_tab_slice_t sweep_slc;
+  logic sweep_free;
   logic pass_valid;
   vol_pass_t pass;
   vol_lane_in_t [Lanes-1:0] lane;
@@ -93,9 +104,18 @@ module tb_lanes;
       .re_valid_i        (re_valid),
       .re_ready_o        (re_ready),
       .re_i              (re),
+      .tab_valid_i       (tab_valid),
+      .tab_i             (tab),
+      .slc_valid_i       (slc_valid),
+      .slc_i             (slc),
+      .ctx_free_o        (ctx_free),
       .sweep_re_valid_o  (sweep_re_valid),
       .sweep_re_ready_i  (sweep_re_ready),
       .sweep_re_o        (sweep_re),
+      .sweep_tab_valid_o (sweep_tab_valid),
+      .sweep_tab_o       (sweep_tab),
+      .sweep_slc_valid_o (sweep_slc_valid),
+      .sweep_slc_o       (sweep_slc),
       .sweep_pass_valid_i(pass_valid),
       .sweep_pass_i      (pass),
       .sweep_lane_i      (lane),
@@ -122,6 +142,11 @@ module tb_lanes;
       .re_valid_i  (sweep_re_valid),
       .re_ready_o  (sweep_re_ready),
       .re_i        (sweep_re),
+      .tab_valid_i (sweep_tab_valid),
+      .tab_i       (sweep_tab),
+      .slc_valid_i (sweep_slc_valid),
+      .slc_i       (sweep_slc),
+      .free_o      (sweep_free),
       .pass_valid_o(pass_valid),
       .pass_o      (pass),
       .lane_o      (lane),
@@ -138,7 +163,7 @@ module tb_lanes;
   // ---------------------------------------------------------------------------
 
   class re_item;
-    vol_re_cost_t re;
+    tb_re_t re;
     int nt;
     int modulation;
     int index;
@@ -207,7 +232,7 @@ module tb_lanes;
   // Kind 0 takes the midpoints, kind 1 the model's thresholds for random priors, kind 2
   // targets of random grid points so that ties occur, kind 3 random values and kind 4
   // the format limits. Entries past L-1 keep their random bits, which the slice ignores.
-  function automatic void make_thresholds(inout vol_re_cost_t value, input int modulation,
+  function automatic void make_thresholds(inout tb_re_t value, input int modulation,
                                           input int style, output longint th[60]);
     int kind;
     int draw;
@@ -294,8 +319,8 @@ module tb_lanes;
   // whole format, and style 2 sits at the format limits.
   function automatic re_item make_re(int index, int nt, int modulation, int style);
     re_item item;
-    logic [$bits(vol_re_cost_t)-1:0] bits;
-    vol_re_cost_t value;
+    logic [$bits(tb_re_t)-1:0] bits;
+    tb_re_t value;
     int levels;
     longint l11, l22, l21_re, l21_im, dfe_re, dfe_im;
     longint c1_re, c1_im, c2_re, c2_im, z0_re, z0_im;
@@ -321,7 +346,7 @@ module tb_lanes;
     for (int i = 0; i < $bits(bits); i += 32) begin
       bits[i+:32] = $urandom();
     end
-    value = vol_re_cost_t'(bits);
+    value = tb_re_t'(bits);
     value.sol.re.tok.job.nt = 3'(nt);
     value.sol.re.tok.job.modulation = vol_mod_e'(modulation);
     value.sol.re.tok.job.mode = ModeExact;
@@ -477,27 +502,54 @@ module tb_lanes;
     shape_left = int'($urandom_range(1, 12));
   endtask
 
+  // Write the tables of the REs ahead of their records, as the LLR unit does
+  tab_writer writer = new();
+  re_item staged[$];
+
   always @(posedge clk) begin
+    bit line_valid;
+    bit slice_valid;
+    vol_tab_line_t line;
+    vol_tab_slice_t slice;
     if (!rst_n) begin
-      re_valid <= 1'b0;
+      re_valid  <= 1'b0;
+      tab_valid <= 1'b0;
+      slc_valid <= 1'b0;
       offered = null;
+      writer  = new();
+      staged.delete();
     end else begin
+      writer.free(ctx_free, sweep_free);
       if (re_valid && re_ready) begin
         pending.push_back(offered);
         started++;
         offered = null;
         re_valid <= 1'b0;
       end
-      if (offered == null && source_on && int'($urandom_range(1, 100)) <= valid_pct) begin
+      if (offered == null && writer.ready_head() != null && int'($urandom_range(
+              1, 100
+          )) <= valid_pct) begin
+        offered = staged.pop_front();
+        re <= writer.ready_head().record;
+        writer.pop_head();
+        re_valid <= 1'b1;
+      end
+      if (source_on && writer.size() < 2 && writer.room(1'b0)) begin
+        re_item item;
         if (shape_left == 0) begin
           next_shape();
         end
         shape_left--;
-        offered = make_re(next_index, shape_nt, shape_mod, int'($urandom_range(0, 9)) / 4);
+        item = make_re(next_index, shape_nt, shape_mod, int'($urandom_range(0, 9)) / 4);
         next_index++;
-        re <= offered.re;
-        re_valid <= 1'b1;
+        staged.push_back(item);
+        writer.stage(item.re, 1'b0);
       end
+      writer.next(line_valid, line, slice_valid, slice);
+      tab_valid <= line_valid;
+      tab <= line;
+      slc_valid <= slice_valid;
+      slc <= slice;
     end
   end
 
@@ -711,6 +763,8 @@ module tb_lanes;
     int depth_passes;
     rst_n = 1'b0;
     re_valid = 1'b0;
+    tab_valid = 1'b0;
+    slc_valid = 1'b0;
     llr_credit = 1'b0;
     cycle = 0;
     repeat (4) @(posedge clk);

@@ -1,2 +1,3 @@
 -f rtl/vol.f
+dv/unit/common/tb_back_pkg.sv
 dv/unit/trellis/tb_trellis.sv

@@ -2,6 +2,7 @@
 
 module tb_trellis;
   import vol_pkg::*;
+  import tb_back_pkg::*;
 
   parameter int Layout = 0;
   parameter int RandomRes = 240;
@@ -91,11 +92,21 @@ module tb_trellis;
   logic re_valid;
   logic re_ready;
   vol_re_cost_t re;
+  logic tab_valid;
+  vol_tab_line_t tab;
+  logic slc_valid;
+  vol_tab_slice_t slc;
+  logic ctx_free;
   logic llr_credit;
 
   logic sweep_re_valid;
   logic sweep_re_ready;
   vol_re_cost_t sweep_re;
+  logic sweep_tab_valid;
+  vol_tab_line_t sweep_tab;
+  logic sweep_slc_valid;
+  vol_tab_slice_t sweep_slc;
+  logic sweep_free;
   logic pass_valid;
   vol_pass_t pass;
   vol_lane_in_t [Lanes-1:0] lane;
@@ -120,9 +131,18 @@ module tb_trellis;
       .re_valid_i        (re_valid),
       .re_ready_o        (re_ready),
       .re_i              (re),
+      .tab_valid_i       (tab_valid),
+      .tab_i             (tab),
+      .slc_valid_i       (slc_valid),
+      .slc_i             (slc),
+      .ctx_free_o        (ctx_free),
       .sweep_re_valid_o  (sweep_re_valid),
       .sweep_re_ready_i  (sweep_re_ready),
       .sweep_re_o        (sweep_re),
+      .sweep_tab_valid_o (sweep_tab_valid),
+      .sweep_tab_o       (sweep_tab),
+      .sweep_slc_valid_o (sweep_slc_valid),
+      .sweep_slc_o       (sweep_slc),
       .sweep_pass_valid_i(pass_valid),
       .sweep_pass_i      (pass),
       .sweep_lane_i      (lane),
@@ -149,6 +169,11 @@ module tb_trellis;
       .re_valid_i  (sweep_re_valid),
       .re_ready_o  (sweep_re_ready),
       .re_i        (sweep_re),
+      .tab_valid_i (sweep_tab_valid),
+      .tab_i       (sweep_tab),
+      .slc_valid_i (sweep_slc_valid),
+      .slc_i       (sweep_slc),
+      .free_o      (sweep_free),
       .pass_valid_o(pass_valid),
       .pass_o      (pass),
       .lane_o      (lane),
@@ -209,7 +234,7 @@ module tb_trellis;
   // ---------------------------------------------------------------------------
 
   class re_item;
-    vol_re_cost_t re;
+    tb_re_t re;
     bit trellis;
     int nt;
     int modulation;
@@ -278,14 +303,14 @@ module tb_trellis;
     return 2 * level - (2 << modulation) + 1;
   endfunction
 
-  function automatic vol_re_cost_t random_bits();
-    logic [$bits(vol_re_cost_t)-1:0] bits;
+  function automatic tb_re_t random_bits();
+    logic [$bits(tb_re_t)-1:0] bits;
     for (int i = 0; i < $bits(bits); i += 32) bits[i+:32] = $urandom();
-    return vol_re_cost_t'(bits);
+    return tb_re_t'(bits);
   endfunction
 
   // Fill the rows, targets and nearest labels of every ordering
-  function automatic void fill_orders(inout vol_re_cost_t value, input int nt, input int modulation,
+  function automatic void fill_orders(inout tb_re_t value, input int nt, input int modulation,
                                       input int style);
     int tx[4];
     int noise_width;
@@ -381,7 +406,7 @@ module tb_trellis;
   endfunction
 
   // Fill the purge thresholds and the cost tables
-  function automatic void fill_costs(inout vol_re_cost_t value, input int nt, input int modulation,
+  function automatic void fill_costs(inout tb_re_t value, input int nt, input int modulation,
                                      input int style);
     int levels = 2 << modulation;
     int draw;
@@ -416,8 +441,8 @@ module tb_trellis;
     end
   endfunction
 
-  function automatic void pack_words(vol_re_cost_t value, int nt, int modulation, int u, int p,
-                                     bit purge, output longint words[249]);
+  function automatic void pack_words(tb_re_t value, int nt, int modulation, int u, int p, bit purge,
+                                     output longint words[249]);
     words = '{default: 0};
     words[0] = longint'(nt);
     words[1] = longint'(modulation);
@@ -451,7 +476,7 @@ module tb_trellis;
   function automatic re_item make_trellis_re(int index, int jseq, int nt, int modulation, int u,
                                              int p, bit purge, int style);
     re_item item = new();
-    vol_re_cost_t value;
+    tb_re_t value;
     longint words[249];
     longint result[1025];
     longint reference[1025];
@@ -497,7 +522,7 @@ module tb_trellis;
   // Exact-mode RE with the slice at the midpoints
   function automatic re_item make_exact_re(int index, int jseq, int nt, int modulation);
     re_item item = new();
-    vol_re_cost_t value;
+    tb_re_t value;
     int levels = 2 << modulation;
     longint l_arg[32];
     longint dfe_arg[2];
@@ -598,11 +623,24 @@ module tb_trellis;
   longint expected_total[16];
   longint reported_total[16];
 
+  // Write the tables of the REs ahead of their records, as the LLR unit does
+  tab_writer writer = new();
+  re_item staged[$];
+
   always @(posedge clk) begin
+    bit line_valid;
+    bit slice_valid;
+    vol_tab_line_t line;
+    vol_tab_slice_t slice;
     if (!rst_n) begin
-      re_valid <= 1'b0;
+      re_valid  <= 1'b0;
+      tab_valid <= 1'b0;
+      slc_valid <= 1'b0;
       offered = null;
+      writer  = new();
+      staged.delete();
     end else begin
+      writer.free(ctx_free, sweep_free);
       if (re_valid && !re_ready && count_stalls) stall_cycles++;
       if (re_valid && re_ready) begin
         pending.push_back(offered);
@@ -619,13 +657,24 @@ module tb_trellis;
         offered = null;
         re_valid <= 1'b0;
       end
-      if (offered == null && source_on && plan.size() != 0 && (pace == 0 ? int'($urandom_range(
+      if (offered == null && writer.ready_head() != null && (pace == 0 ? int'($urandom_range(
               1, 100
           )) <= valid_pct : cycle + 1 >= last_accept + longint'(pace))) begin
-        offered = plan.pop_front();
-        re <= offered.re;
+        offered = staged.pop_front();
+        re <= writer.ready_head().record;
+        writer.pop_head();
         re_valid <= 1'b1;
       end
+      if (source_on && plan.size() != 0 && writer.size() < 2 && writer.room(plan[0].trellis)) begin
+        staged.push_back(plan[0]);
+        writer.stage(plan[0].re, plan[0].trellis);
+        void'(plan.pop_front());
+      end
+      writer.next(line_valid, line, slice_valid, slice);
+      tab_valid <= line_valid;
+      tab <= line;
+      slc_valid <= slice_valid;
+      slc <= slice;
     end
   end
 
@@ -804,6 +853,7 @@ module tb_trellis;
     repeat (cycles) @(posedge clk);
     pending.delete();
     plan.delete();
+    staged.delete();
     expected_reports.delete();
     expected_report_jseq.delete();
     expected_total = '{default: 0};
@@ -1003,6 +1053,8 @@ module tb_trellis;
   initial begin
     rst_n = 1'b0;
     re_valid = 1'b0;
+    tab_valid = 1'b0;
+    slc_valid = 1'b0;
     llr_credit = 1'b0;
     cycle = 0;
     expected_total = '{default: 0};
