@@ -66,13 +66,17 @@ module vol_llr
     logic [1:0][MaxLevels-1:0][MetricW-1:0] minima;
   } lin_layer_t;
 
-  logic in_full_q;
-  vol_re_sol_t in_q;
+  logic [1:0] in_count_q;
+  logic in_head_q;
+  logic in_tail_q;
+  vol_re_sol_t [1:0] in_q;
   logic in_pop;
-  logic pr_full_q;
+  logic [1:0] pr_count_q;
+  logic pr_head_q;
+  logic pr_tail_q;
   // Only the payload and, in the assertions, the stream of a prior record are read
   // verilator lint_off UNUSEDSIGNAL
-  vol_rd_rec_t pr_q;
+  vol_rd_rec_t [1:0] pr_q;
   // verilator lint_on UNUSEDSIGNAL
   logic pr_pop;
 
@@ -113,35 +117,36 @@ module vol_llr
   // Input registers
   // ---------------------------------------------------------------------------
 
-  // Register the RE and the prior record, so that the readiness of the cost stage,
-  // which waits on the chbuf port, never reaches the matched filter or the memory master
-  assign re_ready_o = !in_full_q;
-  assign prior_ready_o = !pr_full_q;
+  // Hold two REs and two prior records, so that the readiness of the cost stage, which
+  // waits on the chbuf port, never reaches the matched filter or the memory master, and
+  // the next RE is there when its early chbuf read is due
+  assign re_ready_o = (in_count_q != 2'd2);
+  assign prior_ready_o = (pr_count_q != 2'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_full_q <= 1'b0;
-      pr_full_q <= 1'b0;
+      in_count_q <= '0;
+      in_head_q  <= 1'b0;
+      in_tail_q  <= 1'b0;
+      pr_count_q <= '0;
+      pr_head_q  <= 1'b0;
+      pr_tail_q  <= 1'b0;
     end else begin
-      if (re_valid_i && re_ready_o) begin
-        in_full_q <= 1'b1;
-      end else if (in_pop) begin
-        in_full_q <= 1'b0;
-      end
-      if (prior_valid_i && prior_ready_o) begin
-        pr_full_q <= 1'b1;
-      end else if (pr_pop) begin
-        pr_full_q <= 1'b0;
-      end
+      in_count_q <= in_count_q + 2'(re_valid_i && re_ready_o) - 2'(in_pop);
+      in_tail_q  <= in_tail_q ^ (re_valid_i && re_ready_o);
+      in_head_q  <= in_head_q ^ in_pop;
+      pr_count_q <= pr_count_q + 2'(prior_valid_i && prior_ready_o) - 2'(pr_pop);
+      pr_tail_q  <= pr_tail_q ^ (prior_valid_i && prior_ready_o);
+      pr_head_q  <= pr_head_q ^ pr_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (re_valid_i && re_ready_o) begin
-      in_q <= re_i;
+      in_q[in_tail_q] <= re_i;
     end
     if (prior_valid_i && prior_ready_o) begin
-      pr_q <= prior_i;
+      pr_q[pr_tail_q] <= prior_i;
     end
   end
 
@@ -154,12 +159,12 @@ module vol_llr
   ) u_cost (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .re_valid_i     (in_full_q),
+      .re_valid_i     (in_count_q != '0),
       .re_pop_o       (in_pop),
-      .re_i           (in_q),
-      .prior_valid_i  (pr_full_q),
+      .re_i           (in_q[in_head_q]),
+      .prior_valid_i  (pr_count_q != '0),
       .prior_pop_o    (pr_pop),
-      .prior_i        (pr_q.data),
+      .prior_i        (pr_q[pr_head_q].data),
       .chb_rd_valid_o (chb_rd_valid_o),
       .chb_rd_ready_i (chb_rd_ready_i),
       .chb_rd_o       (chb_rd_o),
@@ -319,9 +324,10 @@ module vol_llr
   else $error("vol_llr: a priori FIFO read while empty");
 
   // Prior records only for jobs that read them
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pr_pop |-> pr_full_q && pr_q.kind == RdPrior)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pr_pop |->
+                   pr_count_q != '0 && pr_q[pr_head_q].kind == RdPrior)
   else $error("vol_llr: record of the wrong stream");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_pop |-> in_full_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_pop |-> in_count_q != '0)
   else $error("vol_llr: RE taken from an empty input register");
 
   // Lane and linear REs never overlap, and every lane RE that closes was sent

@@ -102,6 +102,7 @@ module vol_llr_cost
 
   // RE from the take to its last table write
   typedef struct packed {
+    logic early;  // asked one cycle ahead, so the response waits a cycle
     logic [SlotW-1:0] rec;
     vol_tab_dest_e dest;
     logic [TabSlotW-1:0] slot;
@@ -123,14 +124,27 @@ module vol_llr_cost
     logic [MaxOrders-1:0][MetricW-1:0] quad;
   } hold_t;
 
+  // Estimate fields that the cost stage reads
+  typedef struct packed {
+    logic [MaxOrders-1:0][MaxLayers-1:0][LW-1:0] l_diag;
+    logic [MaxOrders-1:0][5:0][1:0][LW-1:0] l_off;
+    logic [SliceOrders-1:0][1:0][DfeW-1:0] dfe;
+    logic [SliceOrders-1:0][IsqW-1:0] winv_m;
+    logic [SliceOrders-1:0][IsqExpW-1:0] winv_e;
+    logic [MaxLayers-1:0] erase;
+    logic [KinW-1:0] k_in;
+    logic [Mcq2W-1:0] mcq2;
+    logic [KoutW-1:0] k_out;
+  } est_t;
+
   // Record and store slot of a slice item
   typedef struct packed {
     logic [SlotW-1:0] rec;
     logic [TabSlotW-1:0] slot;
   } slice_tag_t;
 
-  if (MinGap <= ChbReadLatency) begin : g_gap_check
-    $error("vol_llr_cost: takes must be further apart than the chbuf read latency");
+  if (MinGap < ChbReadLatency + 2) begin : g_gap_check
+    $error("vol_llr_cost: an early take must come after the commit of the RE before");
   end
 
   function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
@@ -153,14 +167,22 @@ module vol_llr_cost
   logic dest_room;
   logic slot_free;
   logic ask;
+  logic early;
   logic take;
+  logic arrive;
+  logic commit_now;
+  logic commit_late;
   logic commit;
   logic pop;
 
   logic [GapW-1:0] gap_q;
-  logic [ChbReadLatency-1:0] pipe_valid_q;
-  way_t [ChbReadLatency-1:0] pipe_way_q;
+  logic [ChbReadLatency:0] pipe_valid_q;
+  way_t [ChbReadLatency:0] pipe_way_q;
+  way_t arrive_way;
   way_t way;
+  est_t est_rsp;
+  est_t est_q;
+  est_t est;
   logic [DriveCountW-1:0] drive_used_q;
   logic [StoreCountW-1:0] sweep_used_q;
   logic [StoreCountW-1:0] lin_used_q;
@@ -204,11 +226,14 @@ module vol_llr_cost
   end
 
   // Ask for the estimate once the RE has a record slot, a store slot and its prior
-  // The next take waits until the lines of this one are out, because the lines read the
-  // weight and hold registers that the next response overwrites.
+  // The next response is joined only after the lines of this RE are out, because the lines
+  // read the weight and hold registers that it overwrites. The request is made one cycle
+  // early where it can be, and its response then waits a cycle, so that a cycle in which
+  // the shared chbuf port is not ready costs nothing.
   assign slot_free = (count_q < (SlotW + 1)'(Slots));
-  assign ask = re_valid_i && (!need_prior || prior_valid_i) && (gap_q == '0) && slot_free &&
-      room_i && dest_room;
+  assign early = (gap_q == GapW'(1));
+  assign ask = re_valid_i && (!need_prior || prior_valid_i) && (gap_q == '0 || early) &&
+      slot_free && room_i && dest_room;
   assign take = ask && chb_rd_ready_i;
 
   assign chb_rd_valid_o = ask;
@@ -218,8 +243,36 @@ module vol_llr_cost
   assign chb_rd_o.last_group = re_i.re.tok.last_group;
 
   // Join the response; the RE and its prior stay in their input registers until then
-  assign commit = pipe_valid_q[ChbReadLatency-1];
-  assign way = pipe_way_q[ChbReadLatency-1];
+  assign arrive = pipe_valid_q[ChbReadLatency-1];
+  assign arrive_way = pipe_way_q[ChbReadLatency-1];
+  assign commit_now = arrive && !arrive_way.early;
+  assign commit_late = pipe_valid_q[ChbReadLatency] && pipe_way_q[ChbReadLatency].early;
+  assign commit = commit_now || commit_late;
+  assign way = commit_late ? pipe_way_q[ChbReadLatency] : arrive_way;
+
+  always_comb begin
+    for (int t = 0; t < MaxOrders; t++) begin
+      est_rsp.l_diag[t] = chb_rsp_i.fac[t].l_diag;
+      est_rsp.l_off[t]  = chb_rsp_i.fac[t].l_off;
+    end
+    for (int t = 0; t < SliceOrders; t++) begin
+      est_rsp.dfe[t]    = chb_rsp_i.fac[t].dfe;
+      est_rsp.winv_m[t] = chb_rsp_i.fac[t].winv_m;
+      est_rsp.winv_e[t] = chb_rsp_i.fac[t].winv_e;
+    end
+    est_rsp.erase = chb_rsp_i.erase;
+    est_rsp.k_in  = chb_rsp_i.gconst.k_in;
+    est_rsp.mcq2  = chb_rsp_i.gconst.mcq2;
+    est_rsp.k_out = chb_rsp_i.gconst.k_out;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive && arrive_way.early) begin
+      est_q <= est_rsp;
+    end
+  end
+
+  assign est = commit_late ? est_q : est_rsp;
   assign re_pop_o = commit;
   assign prior_pop_o = commit && need_prior;
   assign store_o = commit;
@@ -237,8 +290,8 @@ module vol_llr_cost
       sweep_ptr_q  <= '0;
       lin_ptr_q    <= '0;
     end else begin
-      gap_q <= take ? re_gap : (gap_q != '0) ? gap_q - 1'b1 : '0;
-      pipe_valid_q <= {pipe_valid_q[ChbReadLatency-2:0], take};
+      gap_q <= take ? re_gap + GapW'(early) : (gap_q != '0) ? gap_q - 1'b1 : '0;
+      pipe_valid_q <= {pipe_valid_q[ChbReadLatency-1:0], take};
       drive_used_q <= drive_used_q + DriveCountW'(take && dest == TabDrive) -
           DriveCountW'(drive_free_i);
       sweep_used_q <= sweep_used_q + StoreCountW'(take && dest == TabSweep) -
@@ -256,15 +309,16 @@ module vol_llr_cost
 
   always_ff @(posedge clk_i) begin
     way_t taken;
-    taken.rec  = tail_q;
-    taken.dest = dest;
+    taken.early = early;
+    taken.rec   = tail_q;
+    taken.dest  = dest;
     case (dest)
       TabDrive: taken.slot = TabSlotW'(drive_ptr_q);
       TabSweep: taken.slot = TabSlotW'(sweep_ptr_q);
       default:  taken.slot = TabSlotW'(lin_ptr_q);
     endcase
     taken.lines = re_lines;
-    pipe_way_q <= {pipe_way_q[ChbReadLatency-2:0], taken};
+    pipe_way_q <= {pipe_way_q[ChbReadLatency-1:0], taken};
   end
 
   // ---------------------------------------------------------------------------
@@ -287,15 +341,14 @@ module vol_llr_cost
       for (int unsigned k = 0; k < Bytes; k++) begin
         la = need_prior ? prior_i[8*k+:8] : '0;
         magnitude = la[LlrW-1] ? LlrW'(-la) : LlrW'(la);
-        product = WeightRawW'(magnitude) * WeightRawW'(chb_rsp_i.gconst.k_in);
+        product = WeightRawW'(magnitude) * WeightRawW'(est.k_in);
         weight_q[k]   <= WeightW'((product + WeightRawW'(128)) >> 8);
         positive_q[k] <= !la[LlrW-1] && (la != '0);
         negative_q[k] <= la[LlrW-1];
       end
       // Leave the bias out in linear mode, whose estimate is already unbiased
       for (int unsigned j = 0; j < MaxLevels; j++) begin
-        bias_product = BiasRawW'(chb_rsp_i.gconst.mcq2) *
-            BiasRawW'(BiasFactor[re_i.re.tok.job.modulation][j]);
+        bias_product = BiasRawW'(est.mcq2) * BiasRawW'(BiasFactor[re_i.re.tok.job.modulation][j]);
         bias_q[j] <= (re_i.re.tok.job.mode == ModeLinear) ? '0 :
             BiasW'((bias_product + BiasRawW'(2048)) >> 12);
       end
@@ -309,15 +362,13 @@ module vol_llr_cost
       hold_q.nt <= re_nt;
       hold_q.modulation <= re_i.re.tok.job.modulation;
       hold_q.slice_on <= (re_i.re.tok.job.mode == ModeExact) && (re_nt == 3'd2);
+      hold_q.l_diag <= est.l_diag;
+      hold_q.l_off <= est.l_off;
+      hold_q.dfe <= est.dfe;
+      hold_q.winv_m <= est.winv_m;
+      hold_q.winv_e <= est.winv_e;
       for (int t = 0; t < MaxOrders; t++) begin
-        hold_q.l_diag[t]  <= chb_rsp_i.fac[t].l_diag;
-        hold_q.l_off[t]   <= chb_rsp_i.fac[t].l_off;
         hold_q.nearest[t] <= re_i.sol[t].nearest;
-      end
-      for (int t = 0; t < SliceOrders; t++) begin
-        hold_q.dfe[t]    <= chb_rsp_i.fac[t].dfe;
-        hold_q.winv_m[t] <= chb_rsp_i.fac[t].winv_m;
-        hold_q.winv_e[t] <= chb_rsp_i.fac[t].winv_e;
       end
       hold_q.quad <= re_i.quad;
     end
@@ -626,9 +677,9 @@ module vol_llr_cost
       rec_q[way.rec].re.tok <= re_i.re.tok;
       rec_q[way.rec].re.clip <= re_i.re.clip;
       rec_q[way.rec].re.poisoned <= re_i.re.poisoned;
-      rec_q[way.rec].erase <= chb_rsp_i.erase;
+      rec_q[way.rec].erase <= est.erase;
       rec_q[way.rec].slot <= way.slot;
-      rec_q[way.rec].k_out <= chb_rsp_i.gconst.k_out;
+      rec_q[way.rec].k_out <= est.k_out;
       for (int t = 0; t < MaxOrders; t++) begin
         rec_q[way.rec].c[t] <= re_i.sol[t].c;
       end
@@ -665,8 +716,10 @@ module vol_llr_cost
       chb_rd_o
   ))
   else $error("vol_llr_cost: chbuf request withdrawn");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chb_rsp_valid_i == commit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chb_rsp_valid_i == arrive)
   else $error("vol_llr_cost: chbuf response off its request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_now && commit_late))
+  else $error("vol_llr_cost: two responses joined in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> re_valid_i &&
                    (!need_prior || prior_valid_i))
   else $error("vol_llr_cost: RE or prior gone before its response");
