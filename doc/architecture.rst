@@ -79,6 +79,89 @@ estimate entry to the RE when it is read. Nothing downstream of the chbuf read
 is looked up by half index, so a half can be reused by the next group as soon
 as its last entry read has happened.
 
+Records and tables of the back end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Past the matched filter an RE record holds only the RE's own data. The
+factors and group constants of the estimate are read again by ``vol_llr``,
+and the tables that the lanes read on every pass are written once into the
+store of the unit that reads them.
+
+``vol_llr`` takes each RE and its a priori record into input registers of
+two entries, so that its readiness never reaches ``vol_mf`` or ``vol_dma``. It then asks
+``vol_chbuf`` for the RE's estimate (``vol_chb_rd_t``), one read per RE in RE
+order. The response (``vol_chb_fac_t``) arrives ``ChbReadLatency`` cycles
+after the request was accepted, and the RE and its a priori bytes stay in
+their input registers until then. From the response the cost stage builds
+the cost tables, the slice thresholds and the purge thresholds, and it writes
+the tables as lines into a slot of the reader's store, one line per cycle.
+The record follows the lines and names the same slot.
+
+.. list-table:: Streams of the cost stage
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Type
+     - Bits
+     - Contents
+   * - ``vol_re_cost_t``
+     - 1,401
+     - RE header, erase flags, store slot, ``K_out``, targets ``c`` of every
+       ordering and depth, ``z0`` of the two exact orderings, purge thresholds
+       ``T_t``, linear estimate and weight
+   * - ``vol_tab_line_t``
+     - 1,318
+     - Store, slot and index, the costs of layer ``index``, and the factor
+       fields of step pair ``index`` (trellis) or ordering ``index`` (exact)
+   * - ``vol_tab_slice_t``
+     - 396
+     - Slot, ordering and axis, and the thresholds ``T_1`` to ``T_15`` of the
+       slice
+
+.. list-table:: Table stores
+   :header-rows: 1
+   :widths: 20 12 38 30
+
+   * - Reader
+     - Slots
+     - Written per RE
+     - Slot freed
+   * - ``vol_trellis_drive``
+     - 16 contexts
+     - One line per step pair (1, 2, 4 or 6 lines at ``NT`` 1 to 4), which
+       carries the costs of layer ``index`` while ``index < NT``
+     - After the last final pass of the context
+   * - ``vol_sweep``
+     - 8
+     - ``NT`` lines and four slice items
+     - When the sweep takes the record into a lane slot
+   * - ``vol_llr_lin``
+     - 8
+     - ``NT`` lines
+     - When the last layer has read its costs
+
+Each store is used in ring order. The cost stage counts the slots in use of
+every store and takes an RE only when its store has a free slot, a record
+slot is free (six records) and the a priori store has room. Lines have no
+ready, because a free slot is their flow control. A record leaves the cost
+stage only after the cycle in which its last line or slice item was written,
+so the reader always finds the tables in place.
+
+The responses of two REs are joined at least four cycles apart, and a
+trellis RE with more lines takes one cycle per line. The lines read the
+weight and factor registers that the next response overwrites, and the slice
+thresholds take four cycles per RE. The input registers hold two REs, so the
+cost stage can ask for the next estimate one cycle before its response may be
+joined. Such a response waits a cycle in a register, which hides a single
+cycle in which the shared chbuf port is not ready. A longer stall delays the
+RE and is not made up later.
+
+The trellis drive writes the targets of every ordering and depth from the
+record into a per-context memory when it takes the RE. The pivots, the
+partial sum factors and the costs are already in their memories by then. The
+sweep reads the store slot of the waiting record one cycle before it takes
+it, and builds its lane slot from the store words and the record.
+
 Schedule
 --------
 
@@ -981,8 +1064,9 @@ or not, in two parts. ``vol_mf`` forms the quadratic part per ordering::
     eI, eQ = sat(rnd(rI, 4), 15), sat(rnd(rQ, 4), 15)
     quad_t = usat(sum_d usat(rnd(eI^2 + eQ^2, 8), 20), 20)
 
-where ``xI_d`` and ``xQ_d`` are the amplitudes of ``x_d``. The search adds
-the costs::
+where ``xI_d`` and ``xQ_d`` are the amplitudes of ``x_d``. The cost stage of
+``vol_llr`` adds the costs, one layer per table line, and the record carries
+the result::
 
     T_t = usat(quad_t + sum_d (costI_(pi_d)[x_d] + costQ_(pi_d)[x_d]), 20)
 
