@@ -694,8 +694,18 @@ module vol_llr_cost
     end
   end
 
-  assign re_valid_o = done_q[head_q];
-  assign re_o = rec_q[head_q];
+  // Select the oldest record by comparison, because six slots leave two codes of the pointer
+  // unused
+  always_comb begin
+    re_valid_o = done_q[0];
+    re_o = rec_q[0];
+    for (int k = 1; k < Slots; k++) begin
+      if (head_q == SlotW'(k)) begin
+        re_valid_o = done_q[k];
+        re_o = rec_q[k];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // Inputs held until popped
