@@ -137,6 +137,12 @@ module vol_llr_cost
     logic [KoutW-1:0] k_out;
   } est_t;
 
+  // Levels of the nearest symbol at which a line's costs enter an ordering's threshold
+  typedef struct packed {
+    logic valid;
+    logic [1:0][LevelW-1:0] levels;
+  } thr_pick_t;
+
   // Record and store slot of a slice item
   typedef struct packed {
     logic [SlotW-1:0] rec;
@@ -386,6 +392,10 @@ module vol_llr_cost
   logic [1:0][LW-1:0] line_diag;
   logic [1:0][5:0][1:0][LW-1:0] line_fac;
   logic [1:0][DfeW-1:0] line_dfe;
+  thr_pick_t [MaxOrders-1:0] thr_pick;
+  thr_pick_t [MaxOrders-1:0] thr_pick_q;
+  logic thr_first_q;
+  logic [MaxOrders-1:0][MetricW-1:0] thr_quad_q;
   logic [MaxOrders-1:0][ThrSumW-1:0] thr_acc_q;
   logic [MaxOrders-1:0][ThrSumW-1:0] thr_sum;
   logic [MaxOrders-1:0][MetricW-1:0] thr_final;
@@ -478,28 +488,43 @@ module vol_llr_cost
     end
   end
 
-  // Add the line's costs at the nearest labels to the purge thresholds
+  // Find, per ordering, the depth of the line's layer and the levels of its nearest symbol
   always_comb begin
-    logic [ThrSumW-1:0] base;
-    logic [1:0][LevelW-1:0] levels;
     for (int t = 0; t < MaxOrders; t++) begin
-      base = (line_index_q == '0) ? ThrSumW'(hold_q.quad[t]) : thr_acc_q[t];
-      thr_sum[t] = base;
+      thr_pick[t] = '0;
       for (int d = 0; d < MaxLayers; d++) begin
-        levels = label_levels(hold_q.nearest[t][d], hold_q.modulation);
         if (d < int'(hold_q.nt) && 32'(line_index_q) < 32'(hold_q.nt) && order_layer(
                 hold_q.nt, OrderW'(t), 2'(d)
             ) == line_layer) begin
-          thr_sum[t] = thr_sum[t] + ThrSumW'(line_cost[0][levels[0]]) +
-              ThrSumW'(line_cost[1][levels[1]]);
+          thr_pick[t].valid  = 1'b1;
+          thr_pick[t].levels = label_levels(hold_q.nearest[t][d], hold_q.modulation);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_on_q) begin
+      thr_pick_q  <= thr_pick;
+      thr_first_q <= line_index_q == '0;
+      thr_quad_q  <= hold_q.quad;
+    end
+  end
+
+  // Add the registered line's costs at those levels, a cycle behind the line
+  always_comb begin
+    for (int t = 0; t < MaxOrders; t++) begin
+      thr_sum[t] = thr_first_q ? ThrSumW'(thr_quad_q[t]) : thr_acc_q[t];
+      if (thr_pick_q[t].valid) begin
+        thr_sum[t] = thr_sum[t] + ThrSumW'(tab_q.cost[0][thr_pick_q[t].levels[0]]) +
+            ThrSumW'(tab_q.cost[1][thr_pick_q[t].levels[1]]);
       end
       thr_final[t] = (thr_sum[t] > ThrSumW'(MetricMax)) ? MetricMax : thr_sum[t][MetricW-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (line_on_q) begin
+    if (tab_valid_q) begin
       thr_acc_q <= thr_sum;
     end
   end
@@ -689,8 +714,8 @@ module vol_llr_cost
       rec_q[way.rec].xlin  <= re_i.xlin;
       rec_q[way.rec].gamma <= re_i.gamma;
     end
-    if (line_last) begin
-      rec_q[hold_q.way.rec].threshold <= thr_final;
+    if (fin_q) begin
+      rec_q[fin_rec_q].threshold <= thr_final;
     end
   end
 
