@@ -88,9 +88,9 @@ and the tables that the lanes read on every pass are written once into the
 store of the unit that reads them.
 
 ``vol_llr`` takes each RE and its a priori record into input registers of
-two entries, so that its readiness never reaches ``vol_mf`` or ``vol_dma``. It then asks
-``vol_chbuf`` for the RE's estimate (``vol_chb_rd_t``), one read per RE in RE
-order. The response (``vol_chb_fac_t``) arrives ``ChbReadLatency`` cycles
+two entries, so that its readiness never reaches ``vol_mf`` or ``vol_dma``.
+It then asks ``vol_chbuf`` for the RE's estimate (``vol_chb_rd_t``), one read
+per RE in RE order. The response (``vol_chb_fac_t``) arrives ``ChbReadLatency`` cycles
 after the request was accepted, and the RE and its a priori bytes stay in
 their input registers until then. From the response the cost stage builds
 the cost tables, the slice thresholds and the purge thresholds, and it writes
@@ -160,7 +160,9 @@ The trellis drive writes the targets of every ordering and depth from the
 record into a per-context memory when it takes the RE. The pivots, the
 partial sum factors and the costs are already in their memories by then. The
 sweep reads the store slot of the waiting record one cycle before it takes
-it, and builds its lane slot from the store words and the record.
+it, and builds its lane slot from the store words and the record. When you
+add a table that the lanes read on every pass, give it a line and a store
+word rather than a field of the record.
 
 Schedule
 --------
