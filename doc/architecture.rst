@@ -114,9 +114,9 @@ The record follows the lines and names the same slot.
      - Store, slot and index, the costs of layer ``index``, and the factor
        fields of step pair ``index`` (trellis) or ordering ``index`` (exact)
    * - ``vol_tab_slice_t``
-     - 396
-     - Slot, ordering and axis, and the thresholds ``T_1`` to ``T_15`` of the
-       slice
+     - 785
+     - Slot and ordering, and the slice thresholds ``T_1`` to ``T_15`` of
+       both axes
 
 .. list-table:: Table stores
    :header-rows: 1
@@ -133,7 +133,7 @@ The record follows the lines and names the same slot.
      - After the last final pass of the context
    * - ``vol_sweep``
      - 8
-     - ``NT`` lines and four slice items
+     - ``NT`` lines and two slice items
      - When the sweep takes the record into a lane slot
    * - ``vol_llr_lin``
      - 8

@@ -577,6 +577,7 @@ module vol_llr_cost
   logic slice_axis;
   logic slice_last;
   logic [MaxLevels-2:0][ZW-1:0] slice_threshold;
+  logic [MaxLevels-2:0][ZW-1:0] slice_axis0_q;
   logic slc_valid_q;
   logic slc_last_q;
   logic [SlotW-1:0] slc_rec_q;
@@ -647,17 +648,21 @@ module vol_llr_cost
       slc_valid_q <= 1'b0;
       slc_last_q  <= 1'b0;
     end else begin
-      slc_valid_q <= slice_valid;
+      slc_valid_q <= slice_valid && slice_axis;
       slc_last_q  <= slice_valid && slice_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (slice_valid) begin
+    // Keep axis I and send an ordering's two axes as one item, so that the sweep store
+    // takes one word per ordering
+    if (slice_valid && !slice_axis) begin
+      slice_axis0_q <= slice_threshold;
+    end
+    if (slice_valid && slice_axis) begin
       slc_q.slot <= slice_tag.slot;
       slc_q.order <= slice_order;
-      slc_q.axis <= slice_axis;
-      slc_q.threshold <= slice_threshold;
+      slc_q.threshold <= {slice_threshold, slice_axis0_q};
       slc_rec_q <= slice_tag.rec;
     end
   end

@@ -750,12 +750,11 @@ package vol_pkg;
     logic [1:0][DfeW-1:0] dfe;
   } vol_tab_line_t;
 
-  // Slice thresholds of one exact-mode ordering and axis, llr cost stage to the sweep
+  // Slice thresholds of one exact-mode ordering, both axes, llr cost stage to the sweep
   typedef struct packed {
     logic [TabSlotW-1:0] slot;
     logic order;
-    logic axis;
-    logic [MaxLevels-2:0][ZW-1:0] threshold;
+    logic [1:0][MaxLevels-2:0][ZW-1:0] threshold;
   } vol_tab_slice_t;
 
   // RE record after the cost stage, llr to sweep and trellis. Its tables are

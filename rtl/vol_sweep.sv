@@ -62,7 +62,7 @@ module vol_sweep
     logic [1:0][DfeW-1:0] dfe;
   } line_word_t;
 
-  typedef logic [Thresholds-1:0][ZW-1:0] slice_word_t;
+  typedef logic [1:0][Thresholds-1:0][ZW-1:0] slice_word_t;
 
   // Tables of one ordering, indexed by level
   typedef struct packed {
@@ -154,7 +154,7 @@ module vol_sweep
   // Build the slot and slice tables of an RE from its record and store words
   // verilator lint_off UNUSEDSIGNAL
   function automatic void build_slot(input vol_re_cost_t re, input line_word_t [1:0] line,
-                                     input slice_word_t [1:0][1:0] threshold, output slot_t slot,
+                                     input slice_word_t [1:0] threshold, output slot_t slot,
                                      output slice_set_t [1:0] slice);
     vol_mod_e modulation;
     wide_tab_t ltab1;
@@ -284,7 +284,7 @@ module vol_sweep
 
   line_word_t line_wdata;
   line_word_t [1:0] line_rdata;
-  slice_word_t [1:0][1:0] slice_rdata;
+  slice_word_t [1:0] slice_rdata;
   logic store_read_q;
   logic [TabSlotW-1:0] store_slot_q;
   logic store_match;
@@ -324,20 +324,18 @@ module vol_sweep
         .rdata_o(line_rdata[order])
     );
 
-    for (genvar axis = 0; axis < 2; axis++) begin : g_slice_bank
-      vol_ram_1r1w #(
-          .Width($bits(slice_word_t)),
-          .Depth(TabSlots)
-      ) u_slice_ram (
-          .clk_i  (clk_i),
-          .we_i   (slc_valid_i && slc_i.order == 1'(order) && slc_i.axis == 1'(axis)),
-          .waddr_i(StorePtrW'(slc_i.slot)),
-          .wdata_i(slc_i.threshold),
-          .re_i   (re_valid_i),
-          .raddr_i(StorePtrW'(re_i.slot)),
-          .rdata_o(slice_rdata[order][axis])
-      );
-    end
+    vol_ram_1r1w #(
+        .Width($bits(slice_word_t)),
+        .Depth(TabSlots)
+    ) u_slice_ram (
+        .clk_i  (clk_i),
+        .we_i   (slc_valid_i && slc_i.order == 1'(order)),
+        .waddr_i(StorePtrW'(slc_i.slot)),
+        .wdata_i(slc_i.threshold),
+        .re_i   (re_valid_i),
+        .raddr_i(StorePtrW'(re_i.slot)),
+        .rdata_o(slice_rdata[order])
+    );
   end
 
   // Free the store slot once its words are in a lane slot
@@ -621,7 +619,7 @@ module vol_sweep
   // takes its slot only after every word it reads is written
   logic [StorePtrW-1:0] expect_slot_q;
   logic [TabSlots-1:0][1:0] line_filled_q;
-  logic [TabSlots-1:0][3:0] slice_filled_q;
+  logic [TabSlots-1:0][1:0] slice_filled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -633,7 +631,7 @@ module vol_sweep
         line_filled_q[tab_i.slot][tab_i.index[0]] <= 1'b1;
       end
       if (slc_valid_i) begin
-        slice_filled_q[slc_i.slot][{slc_i.order, slc_i.axis}] <= 1'b1;
+        slice_filled_q[slc_i.slot][slc_i.order] <= 1'b1;
       end
       if (accept) begin
         expect_slot_q <= (32'(expect_slot_q) == TabSlots - 1) ? '0 : expect_slot_q + 1'b1;
@@ -648,11 +646,11 @@ module vol_sweep
                    !line_filled_q[tab_i.slot][tab_i.index[0]])
   else $error("vol_sweep: table line into a slot in use");
   assert property (@(posedge clk_i) disable iff (!rst_ni) slc_valid_i |->
-                   32'(slc_i.slot) < TabSlots && !slice_filled_q[slc_i.slot][{slc_i.order, slc_i.axis}])
+                   32'(slc_i.slot) < TabSlots && !slice_filled_q[slc_i.slot][slc_i.order])
   else $error("vol_sweep: slice line into a slot in use");
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |->
                    re_i.slot == TabSlotW'(expect_slot_q) && line_filled_q[re_i.slot][0] &&
-                   (!re_two_layers || line_filled_q[re_i.slot][1]) && slice_filled_q[re_i.slot] == 4'hF)
+                   (!re_two_layers || line_filled_q[re_i.slot][1]) && slice_filled_q[re_i.slot] == 2'b11)
   else $error("vol_sweep: RE taken before its tables");
 
   // Credit and in-flight limits
@@ -693,7 +691,7 @@ module vol_sweep
   else $error("vol_sweep: depth-2 pass without its slice");
 
   // Thresholds in use are non-decreasing
-  function automatic logic thresholds_ordered(slice_word_t [1:0][1:0] slice, vol_mod_e modulation);
+  function automatic logic thresholds_ordered(slice_word_t [1:0] slice, vol_mod_e modulation);
     logic ordered;
     logic [4:0] levels;
     logic signed [ZW-1:0] lower;

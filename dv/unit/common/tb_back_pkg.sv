@@ -149,11 +149,10 @@ package tb_back_pkg;
         entry.writes_left++;
       end
       if (!trellis) begin
-        for (int item = 0; item < 4; item++) begin
+        for (int order = 0; order < SliceOrders; order++) begin
           slice.slot = TabSlotW'(slot);
-          slice.order = item[1];
-          slice.axis = item[0];
-          slice.threshold = value.slice[item/2][item%2];
+          slice.order = order[0];
+          slice.threshold = value.slice[order];
           slice_q.push_back(slice);
           slice_owner.push_back(entry);
           entry.writes_left++;
