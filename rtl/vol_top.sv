@@ -149,10 +149,20 @@ module vol_top
   logic llr_trellis_re_valid;
   logic llr_trellis_re_ready;
   vol_re_cost_t llr_trellis_re;
+  logic llr_trellis_tab_valid;
+  vol_tab_line_t llr_trellis_tab;
+  logic llr_trellis_slc_valid;
+  vol_tab_slice_t llr_trellis_slc;
+  logic trellis_llr_ctx_free;
+  logic sweep_llr_free;
 
   logic trellis_sweep_re_valid;
   logic trellis_sweep_re_ready;
   vol_re_cost_t trellis_sweep_re;
+  logic trellis_sweep_tab_valid;
+  vol_tab_line_t trellis_sweep_tab;
+  logic trellis_sweep_slc_valid;
+  vol_tab_slice_t trellis_sweep_slc;
 
   logic sweep_trellis_pass_valid;
   vol_pass_t sweep_trellis_pass;
@@ -426,14 +436,20 @@ module vol_top
       .re_valid_i     (mf_llr_re_valid),
       .re_ready_o     (mf_llr_re_ready),
       .re_i           (mf_llr_re),
+      .prior_valid_i  (dma_rec_valid[RdPrior]),
+      .prior_ready_o  (dma_rec_ready[RdPrior]),
+      .prior_i        (dma_rec[RdPrior]),
       .chb_rd_valid_o (llr_chbuf_rd_valid),
       .chb_rd_ready_i (llr_chbuf_rd_ready),
       .chb_rd_o       (llr_chbuf_rd),
       .chb_rsp_valid_i(chbuf_llr_rsp_valid),
       .chb_rsp_i      (chbuf_llr_rsp),
-      .prior_valid_i  (dma_rec_valid[RdPrior]),
-      .prior_ready_o  (dma_rec_ready[RdPrior]),
-      .prior_i        (dma_rec[RdPrior]),
+      .tab_valid_o    (llr_trellis_tab_valid),
+      .tab_o          (llr_trellis_tab),
+      .slc_valid_o    (llr_trellis_slc_valid),
+      .slc_o          (llr_trellis_slc),
+      .drive_free_i   (trellis_llr_ctx_free),
+      .sweep_free_i   (sweep_llr_free),
       .re_valid_o     (llr_trellis_re_valid),
       .re_ready_i     (llr_trellis_re_ready),
       .re_o           (llr_trellis_re),
@@ -458,9 +474,18 @@ module vol_top
       .re_valid_i        (llr_trellis_re_valid),
       .re_ready_o        (llr_trellis_re_ready),
       .re_i              (llr_trellis_re),
+      .tab_valid_i       (llr_trellis_tab_valid),
+      .tab_i             (llr_trellis_tab),
+      .slc_valid_i       (llr_trellis_slc_valid),
+      .slc_i             (llr_trellis_slc),
+      .ctx_free_o        (trellis_llr_ctx_free),
       .sweep_re_valid_o  (trellis_sweep_re_valid),
       .sweep_re_ready_i  (trellis_sweep_re_ready),
       .sweep_re_o        (trellis_sweep_re),
+      .sweep_tab_valid_o (trellis_sweep_tab_valid),
+      .sweep_tab_o       (trellis_sweep_tab),
+      .sweep_slc_valid_o (trellis_sweep_slc_valid),
+      .sweep_slc_o       (trellis_sweep_slc),
       .sweep_pass_valid_i(sweep_trellis_pass_valid),
       .sweep_pass_i      (sweep_trellis_pass),
       .sweep_lane_i      (sweep_trellis_lane),
@@ -487,6 +512,11 @@ module vol_top
       .re_valid_i  (trellis_sweep_re_valid),
       .re_ready_o  (trellis_sweep_re_ready),
       .re_i        (trellis_sweep_re),
+      .tab_valid_i (trellis_sweep_tab_valid),
+      .tab_i       (trellis_sweep_tab),
+      .slc_valid_i (trellis_sweep_slc_valid),
+      .slc_i       (trellis_sweep_slc),
+      .free_o      (sweep_llr_free),
       .pass_valid_o(sweep_trellis_pass_valid),
       .pass_o      (sweep_trellis_pass),
       .lane_o      (sweep_trellis_lane),
