@@ -5,8 +5,13 @@ include syn/platform.mk
 SYNTH ?= gatesyn
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_SDC ?= syn/vol.sdc
-SYNTH_THREADS ?= $(shell nproc)
+# Two threads keep a shared machine usable. The netlist is the same at any count.
+SYNTH_THREADS ?= 2
 SYNTH_PATHS ?= 20
+
+# Nets above this fan-out are traced back to their source, and the widest are listed
+SYNTH_FANOUT ?= 64
+SYNTH_FANOUT_NETS ?= 40
 
 # Largest array built from registers. The write path's beat buffer holds 20
 # beats of 289 bits (5,780) in registers, above the tool's default of 4,096.
@@ -21,6 +26,7 @@ SYNTH_SHOW := '^(synth:|ERROR|Note: \[FLOW-04[0-2]|cells |registers |area |worst
 synth_run = { mkdir -p $(3) && \
 	( $(SYNTH) $(SYNTH_SCRIPT) top=$(1) flist=$(2) out=$(3) sdc=$(SYNTH_SDC) \
 		threads=$(SYNTH_THREADS) paths=$(SYNTH_PATHS) memory_bits=$(SYNTH_MEMORY_BITS) defines=VOL_RAM_MACROS \
+		fanout=$(SYNTH_FANOUT) fanout_nets=$(SYNTH_FANOUT_NETS) \
 		libs="$(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)" \
 		lefs="$(TECH_LEF) $(CELL_LEFS) $(ADDITIONAL_LEFS)" \
 		dont_use="$(DONT_USE_CELLS)"; echo $$? > $(3)/exit ) 2>&1 | \
@@ -28,3 +34,8 @@ synth_run = { mkdir -p $(3) && \
 	test "$$(cat $(3)/exit)" = 0; }
 
 synth_version = $(SYNTH) --version
+
+# Print cells, registers by group, macros, area, slack and the widest nets of
+# synthesized tops, and fail on a missing or unreadable report
+#   $(call synth_summary,FOLDER,TOPS)
+synth_summary = $(PYTHON) tools/synth_summary.py $(1) $(2)

@@ -1,7 +1,9 @@
 # Synthesis of one top
 
+source [file join [file dirname [info script]] fanout.tcl]
+
 # Read the key=value arguments
-array set opt {threads 1 libs {} lefs {} dont_use {} defines {} reset rst_ni memory_bits 4096 paths 20}
+array set opt {threads 1 libs {} lefs {} dont_use {} defines {} reset rst_ni memory_bits 4096 paths 20 fanout 64 fanout_nets 40}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth: argument '$word' is not key=value"
@@ -84,6 +86,8 @@ write_netlist $opt(out)/$opt(top).v
 puts "synth: netlist in $opt(out)/$opt(top).v"
 report_results
 report_memories
+write_register_record -declared $opt(out)/registers.tsv
+puts "synth: register record in $opt(out)/registers.tsv"
 
 # Count the macros by kind
 set macros [get_cells -hierarchical -filter "is_macro == true" *]
@@ -101,3 +105,12 @@ report_cell_usage
 report_estimate -path_count 4
 report_checks -path_count $opt(paths) -format end
 report_checks -path_count 3
+
+# List the nets above the fan-out limit. The limit is set after synthesis, so
+# it changes this report only and builds no buffers.
+set_max_fanout $opt(fanout) [current_design]
+report_check_types -max_fanout -violators > $opt(out)/fanout.rpt
+
+# Trace the widest nets back to their registers
+report_wide_nets $opt(out)/fanout.rpt $opt(fanout_nets)
+puts "synth: nets over fan-out $opt(fanout) in $opt(out)/fanout.rpt"
