@@ -78,13 +78,16 @@ SYNTH_UNITS := vol_csr vol_mon vol_seq vol_dma vol_ingest vol_gram vol_chol \
 synth:
 	@echo "synth: full build"
 	$(call synth_run,vol_top,$(RTL_F),$(BUILD)/synth/vol_top)
+	$(call synth_summary,$(BUILD)/synth,vol_top)
 
 synth-layout:
 	@echo "synth: layout build"
 	$(call synth_run,vol_top_layout,$(LAYOUT_F),$(BUILD)/synth/vol_top_layout)
+	$(call synth_summary,$(BUILD)/synth,vol_top_layout)
 
 synth-units:
 	$(foreach unit,$(SYNTH_UNITS),$(call synth_run,$(unit),$(RTL_F),$(BUILD)/synth/$(unit)) &&) true
+	$(call synth_summary,$(BUILD)/synth,$(SYNTH_UNITS))
 
 # ---------------------------------------------------------------------------
 # Tests
