@@ -5,69 +5,63 @@ module vol_trellis_lane
 (
     input logic clk_i,
     input logic rst_ni,
+    input vol_lane_in_t lane_i,
+    // The pass tables come from registers of the lane group, one cycle after lane_i
     input logic [1:0][CW-1:0] c_i,
     input logic [MaxLevels-1:0][ProdW-1:0] ltab_i,
     input logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_i,
-    input vol_lane_in_t lane_i,
     output logic [MetricW-1:0] metric_o
 );
 
   localparam int unsigned ResidW = ProdW + 2;
   localparam int unsigned ShiftW = ResidW - 4;
-  localparam int unsigned CostSumW = MetricW + 1;
   localparam int unsigned BaseW = MetricW + 2;
   localparam int unsigned SquareW = 2 * ResW - 1;
   localparam int unsigned TotalW = BaseW + 9;
   localparam logic signed [ShiftW-1:0] ResMaxWide = ShiftW'(2 ** (ResW - 1) - 1);
   localparam logic signed [ShiftW-1:0] ResMinWide = -ShiftW'(2 ** (ResW - 1));
 
+  vol_lane_in_t lane_q;
   logic [1:0][LevelW-1:0] level;
   logic signed [ResidW-1:0] resid[2];
-  logic signed [ShiftW-1:0] shifted_q[2];
-  logic [CostSumW-1:0] cost_sum_q;
-  logic [MetricW-1:0] parent_q;
-  logic idle_stage1_q;
-  logic idle_stage2_q;
+  logic signed [ShiftW-1:0] shifted[2];
   logic signed [ResW-1:0] error[2];
   logic signed [SquareW:0] square[2];
   logic [SquareW-1:0] square_q[2];
   logic [BaseW-1:0] base_q;
+  logic idle_q;
   // The low byte of the sum only carries into the rounded metric
   // verilator lint_off UNUSEDSIGNAL
   logic [TotalW-1:0] total;
   // verilator lint_on UNUSEDSIGNAL
   logic [MetricW-1:0] metric_q;
 
-  assign level[0] = lane_i.lev_i;
-  assign level[1] = lane_i.lev_q;
+  // Stage 1: lane input
+  always_ff @(posedge clk_i) begin
+    lane_q <= lane_i;
+  end
+
+  assign level[0] = lane_q.lev_i;
+  assign level[1] = lane_q.lev_q;
 
   // Form residuals with the rounding half folded in
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
-      resid[axis] = ResidW'($signed(ltab_i[level[axis]])) + ResidW'($signed(lane_i.part[axis])) -
+      resid[axis] = ResidW'($signed(ltab_i[level[axis]])) + ResidW'($signed(lane_q.part[axis])) -
           ResidW'($signed(c_i[axis])) + ResidW'(8);
+      shifted[axis] = resid[axis][ResidW-1:4];
     end
-  end
-
-  // Stage 1: residuals, costs, parent
-  always_ff @(posedge clk_i) begin
-    for (int axis = 0; axis < 2; axis++) begin
-      shifted_q[axis] <= resid[axis][ResidW-1:4];
-    end
-    cost_sum_q    <= CostSumW'(cost_i[0][level[0]]) + CostSumW'(cost_i[1][level[1]]);
-    parent_q      <= lane_i.parent;
-    idle_stage1_q <= !lane_i.valid;
   end
 
   // Saturate residuals
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
-      if (shifted_q[axis] > ResMaxWide) begin
+      if (shifted[axis] > ResMaxWide) begin
         error[axis] = ResW'(ResMaxWide);
-      end else if (shifted_q[axis] < ResMinWide) begin
+      end else if (shifted[axis] < ResMinWide) begin
         error[axis] = ResW'(ResMinWide);
       end else begin
-        error[axis] = ResW'(shifted_q[axis]);
+        error[axis] = ResW'(shifted[axis]);
       end
     end
   end
@@ -84,8 +78,8 @@ module vol_trellis_lane
     for (int axis = 0; axis < 2; axis++) begin
       square_q[axis] <= square[axis][SquareW-1:0];
     end
-    base_q    <= BaseW'(parent_q) + BaseW'(cost_sum_q);
-    idle_stage2_q <= idle_stage1_q;
+    base_q <= BaseW'(lane_q.parent) + BaseW'(cost_i[0][level[0]]) + BaseW'(cost_i[1][level[1]]);
+    idle_q <= !lane_q.valid;
   end
 
   // Stage 3: round the distance and add
@@ -94,7 +88,7 @@ module vol_trellis_lane
   assign total = {base_q, 8'd0} + TotalW'(square_q[0]) + TotalW'(square_q[1]) + TotalW'(128);
 
   always_ff @(posedge clk_i) begin
-    if (idle_stage2_q || total[TotalW-1:8] > (TotalW - 8)'(MetricMax)) begin
+    if (idle_q || total[TotalW-1:8] > (TotalW - 8)'(MetricMax)) begin
       metric_q <= MetricMax;
     end else begin
       metric_q <= total[MetricW+7:8];

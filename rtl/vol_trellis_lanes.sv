@@ -19,6 +19,8 @@ module vol_trellis_lanes
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LaneStages = 3;
+  localparam int unsigned GroupLanes = (Lanes < 64) ? Lanes : 64;
+  localparam int unsigned Groups = Lanes / GroupLanes;
 
   typedef struct packed {
     logic [3:0] slot;
@@ -30,6 +32,17 @@ module vol_trellis_lanes
     logic last_pass;
   } pass_head_t;
 
+  // Pass tables, read by every lane of a group
+  typedef struct packed {
+    logic [1:0][CW-1:0] c;
+    logic [MaxLevels-1:0][ProdW-1:0] ltab;
+    logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;
+  } lane_tab_t;
+
+  // Keep one copy of the tables per group, so that no table bit drives more than the lanes of
+  // a group. The attribute stops synthesis from joining the equal copies again.
+  (* keep *) lane_tab_t tab_q[Groups];
+
   logic [LaneLatency-1:0] valid_q;
   pass_head_t head_q[LaneLatency];
   vol_llr_ctx_t ctx_q[LaneLatency];
@@ -39,15 +52,22 @@ module vol_trellis_lanes
     $error("vol_trellis_lanes: LaneLatency must equal the lane pipeline depth");
   end
 
+  // Register the tables beside the lane inputs
+  always_ff @(posedge clk_i) begin
+    for (int group = 0; group < Groups; group++) begin
+      tab_q[group] <= '{c: pass_i.c, ltab: pass_i.ltab, cost: pass_i.cost};
+    end
+  end
+
   // Evaluate every lane
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     vol_trellis_lane u_lane (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .c_i     (pass_i.c),
-        .ltab_i  (pass_i.ltab),
-        .cost_i  (pass_i.cost),
         .lane_i  (lane_i[lane]),
+        .c_i     (tab_q[lane/GroupLanes].c),
+        .ltab_i  (tab_q[lane/GroupLanes].ltab),
+        .cost_i  (tab_q[lane/GroupLanes].cost),
         .metric_o(res_metric_o[lane])
     );
   end
