@@ -52,6 +52,12 @@ module vol_trellis_select
     logic [MetricW-1:0] threshold;
   } step_t;
 
+  // Step fields that set the merge and cut of every node
+  typedef struct packed {
+    logic [3:0] block_log2;
+    logic [4:0] pd;
+  } shape_t;
+
   typedef struct packed {
     logic last;
     logic [3:0] block_log2;
@@ -144,6 +150,10 @@ module vol_trellis_select
     logic valid;
     step_t step;
     meta_t meta;
+    // A node reads the shape of its lower child only, and the root's goes unread
+    // verilator lint_off UNUSEDSIGNAL
+    shape_t [Nodes-1:0] shape;
+    // verilator lint_on UNUSEDSIGNAL
     logic [Nodes-1:0][Len-1:0][level+KeyW-1:0] data;
 
     if (level == 0) begin : g_leaf
@@ -151,18 +161,22 @@ module vol_trellis_select
       assign step  = in_step;
       assign meta  = in_meta_step;
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+        assign shape[lane]   = '{block_log2: in_head_i.block_log2, pd: in_head_i.pd};
         assign data[lane][0] = {in_absent_i[lane], in_metric_i[lane]};
       end
     end else begin : g_node
-      logic merge;
-      logic [Slots:0] cut;
       logic [Nodes-1:0][Len-1:0][level+KeyW-1:0] merged;
 
-      // Merge up to the state block, concatenate above it
-      assign merge = level <= 32'(g_level[level-1].step.block_log2);
-      assign cut   = level_cut(level, g_level[level-1].step.block_log2, g_level[level-1].step.pd);
-
       for (genvar node = 0; node < Nodes; node++) begin : g_merge
+        shape_t child;
+        logic merge;
+        logic [Slots:0] cut;
+
+        // Merge up to the state block, concatenate above it
+        assign child = g_level[level-1].shape[2*node];
+        assign merge = level <= 32'(child.block_log2);
+        assign cut   = level_cut(level, child.block_log2, child.pd);
+
         vol_trellis_sel_merge #(
             .InLen (ChildLen),
             .IdxW  (level - 1),
@@ -189,22 +203,41 @@ module vol_trellis_select
           end
         end
 
+        // Load every cycle, because a stage is read only in the cycle after its valid. An enable
+        // would hang every bit of the level on one valid net.
         always_ff @(posedge clk_i) begin
-          if (g_level[level-1].valid) begin
-            step_q <= g_level[level-1].step;
-            meta_q <= g_level[level-1].meta;
-            data   <= merged;
-          end
+          step_q <= g_level[level-1].step;
+          meta_q <= g_level[level-1].meta;
+          data   <= merged;
         end
 
         assign valid = valid_q;
         assign step  = step_q;
         assign meta  = meta_q;
+
+        // Keep a copy of the shape per node, so that no shape bit drives the merges of a whole
+        // level. The attribute stops synthesis from joining the copies again.
+        if (level < LanesLog2) begin : g_shape
+          (* keep *) shape_t [Nodes-1:0] shape_q;
+
+          always_ff @(posedge clk_i) begin
+            for (int node = 0; node < Nodes; node++) begin
+              shape_q[node] <= g_level[level-1].shape[2*node];
+            end
+          end
+
+          assign shape = shape_q;
+        end else begin : g_root
+          assign shape[0] = g_level[level-1].shape[0];
+        end
       end else begin : g_comb
         assign valid = g_level[level-1].valid;
         assign step  = g_level[level-1].step;
         assign meta  = g_level[level-1].meta;
         assign data  = merged;
+        for (genvar node = 0; node < Nodes; node++) begin : g_shape
+          assign shape[node] = g_level[level-1].shape[2*node];
+        end
       end
     end
   end
