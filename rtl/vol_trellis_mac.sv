@@ -76,9 +76,21 @@ module vol_trellis_mac
     return ProdW'(value);
   endfunction
 
+  // Step fields that select the parts of every slot
+  typedef struct packed {
+    logic [1:0] depth;
+    logic [TrParts-1:0] out_base;
+    logic [TrParts-1:0][1:0] out_base_src;
+  } base_sel_t;
+
   logic [Stages-1:0] valid_q;
   step_t [Stages-1:0] step_q;
   step_t step_in;
+
+  // Copy the part selects per slot, beside step_q[2] and step_q[6], so that no select drives
+  // the multiplexers of all slots. The attribute stops synthesis from joining the copies again.
+  (* keep *) base_sel_t [TrSlots-1:0] base_sel_q;
+  (* keep *) logic [TrSlots-1:0][TrParts-1:2] rebuild_sel_q;
 
   vol_surv_t [TrSlots-1:0] m1_surv_q;
   vol_tr_mac_set_t mac_set;
@@ -125,6 +137,14 @@ module vol_trellis_mac
 
   always_ff @(posedge clk_i) begin
     step_q <= {step_q[Stages-2:0], step_in};
+    for (int i = 0; i < TrSlots; i++) begin
+      base_sel_q[i] <= '{
+          depth: step_q[1].info.depth,
+          out_base: step_q[1].info.out_base,
+          out_base_src: step_q[1].info.out_base_src
+      };
+      rebuild_sel_q[i] <= step_q[5].info.out_rebuild[TrParts-1:2];
+    end
   end
 
   // Read the parent survivors and the step's factors
@@ -194,9 +214,9 @@ module vol_trellis_mac
       parent = m2_parent_q[m2_surv_q[i].parent];
       m3_parent_amp_q[i] <= label_amps(parent.label, step_q[2].meta.modulation);
       for (int q = 0; q < TrParts; q++) begin
-        if (step_q[2].info.depth != 2'd0 && step_q[2].info.out_base[q] &&
-            step_q[2].info.out_base_src[q] != 2'd0) begin
-          m3_base_q[i][q] <= parent.part[step_q[2].info.out_base_src[q]-2'd1];
+        if (base_sel_q[i].depth != 2'd0 && base_sel_q[i].out_base[q] &&
+            base_sel_q[i].out_base_src[q] != 2'd0) begin
+          m3_base_q[i][q] <= parent.part[base_sel_q[i].out_base_src[q]-2'd1];
         end else begin
           m3_base_q[i][q] <= '0;
         end
@@ -264,7 +284,7 @@ module vol_trellis_mac
     for (int i = 0; i < TrSlots; i++) begin
       for (int q = 0; q < TrParts; q++) begin
         for (int axis = 0; axis < 2; axis++) begin
-          if (q >= 2 && step_q[6].info.out_rebuild[q]) begin
+          if (q >= 2 && rebuild_sel_q[i][q]) begin
             m7_part_q[i][q][axis] <= $signed(m6_sum_q[i][q][axis]) +
                 TrPartW'($signed(m6_rebuild_q[i][q-2][axis]));
           end else begin
