@@ -68,11 +68,13 @@ module vol_trellis
   vol_last_head_t [LaneLatency-1:0] side_last_head_q;
   vol_tr_meta_t [LaneLatency-1:0] side_meta_q;
   logic [LaneLatency-1:0][Lanes-1:0] side_absent_q;
+  (* keep *) vol_mod_e [Lanes/16-1:0] side_mod_q;
 
   logic select_valid;
   vol_tr_meta_t select_meta;
   vol_surv_t [TrSlots-1:0] select_surv;
   logic last_valid;
+  logic [MaxPoints/8-1:0] last_take;
   vol_tr_meta_t last_meta;
   logic [MaxPoints-1:0][MetricW-1:0] last_grid;
   logic [7:0] last_recover;
@@ -189,6 +191,12 @@ module vol_trellis
     side_absent_q    <= {side_absent_q[LaneLatency-2:0], drive_absent};
   end
 
+  // Copy the last-depth modulation for every eight lanes, where it picks the first fold
+  // The attribute stops synthesis from joining the copies again.
+  always_ff @(posedge clk_i) begin
+    side_mod_q <= {(Lanes / 16) {side_last_head_q[LaneLatency-2].modulation}};
+  end
+
   // ---------------------------------------------------------------------------
   // Selection, partial sums and the last depth
   // ---------------------------------------------------------------------------
@@ -231,10 +239,12 @@ module vol_trellis
       .rst_ni       (rst_ni),
       .in_valid_i   (side_valid_q[LaneLatency-1] && side_last_q[LaneLatency-1]),
       .in_head_i    (side_last_head_q[LaneLatency-1]),
+      .in_mod_i     (side_mod_q),
       .in_meta_i    (side_meta_q[LaneLatency-1]),
       .in_metric_i  (lane_res_metric),
       .in_absent_i  (side_absent_q[LaneLatency-1]),
       .out_valid_o  (last_valid),
+      .out_take_o   (last_take),
       .out_meta_o   (last_meta),
       .out_grid_o   (last_grid),
       .out_recover_o(last_recover)
@@ -246,6 +256,7 @@ module vol_trellis
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .in_valid_i     (last_valid),
+      .in_take_i      (last_take),
       .in_meta_i      (last_meta),
       .in_grid_i      (last_grid),
       .in_recover_i   (last_recover),

@@ -10,10 +10,13 @@ module vol_trellis_last
     input logic rst_ni,
     input logic in_valid_i,
     input vol_last_head_t in_head_i,
+    // Copies of in_head_i.modulation, one per eight of the first half of the lanes
+    input vol_mod_e [Cfg.lanes/16-1:0] in_mod_i,
     input meta_t in_meta_i,
     input logic [Cfg.lanes-1:0][MetricW-1:0] in_metric_i,
     input logic [Cfg.lanes-1:0] in_absent_i,
     output logic out_valid_o,
+    output logic [MaxPoints/8-1:0] out_take_o,
     output meta_t out_meta_o,
     output logic [MaxPoints-1:0][MetricW-1:0] out_grid_o,
     output logic [7:0] out_recover_o
@@ -25,6 +28,8 @@ module vol_trellis_last
   localparam int unsigned Mods = 4;
   localparam int unsigned Groups = 16;
   localparam int unsigned Latency = 3;
+  localparam int unsigned GroupPoints = 8;
+  localparam int unsigned PointGroups = MaxPoints / GroupPoints;
 
   // Passes that one slot of 256-QAM spans, and the pass bits that pick its segment
   localparam int unsigned Segments = (MaxPoints > Lanes) ? MaxPoints / Lanes : 1;
@@ -237,10 +242,20 @@ module vol_trellis_last
   assign main_fold1 = fold_two(in_key, in_above, Lanes);
   assign qpsk_fold1 = fold_two(in_key, in_above, 64);
 
+  // Pick the fold of each lane by the copy of the modulation of its eight lanes. The fold leaves
+  // the second half of the lanes as they are.
   always_comb begin
+    vol_mod_e modulation;
     fold1 = '{key: in_key, above: in_above};
-    if (FoldDepth[in_head_i.modulation] != 0) begin
-      fold1 = (QpskChain && in_head_i.modulation == ModQpsk) ? qpsk_fold1 : main_fold1;
+    for (int lane = 0; lane < Lanes / 2; lane++) begin
+      modulation = in_mod_i[lane/8];
+      if (FoldDepth[modulation] != 0 && QpskChain && modulation == ModQpsk) begin
+        fold1.key[lane]   = qpsk_fold1.key[lane];
+        fold1.above[lane] = qpsk_fold1.above[lane];
+      end else if (FoldDepth[modulation] != 0) begin
+        fold1.key[lane]   = main_fold1.key[lane];
+        fold1.above[lane] = main_fold1.above[lane];
+      end
     end
   end
 
@@ -259,14 +274,13 @@ module vol_trellis_last
     end
   end
 
+  // Load stages 1 and 2 every cycle, because each is read only in the cycle after its valid
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      stage1_step_q <= in_step;
-      stage1_segment_sel_q <= in_segment_sel;
-      stage1_meta_q <= in_meta_step;
-      stage1_key_q <= fold1.key;
-      stage1_above_q <= fold1.above;
-    end
+    stage1_step_q <= in_step;
+    stage1_segment_sel_q <= in_segment_sel;
+    stage1_meta_q <= in_meta_step;
+    stage1_key_q <= fold1.key;
+    stage1_above_q <= fold1.above;
   end
 
   fold_t main_fold2;
@@ -283,12 +297,27 @@ module vol_trellis_last
     end
   end
 
+  // Point groups of stage 2
+  typedef struct packed {
+    logic first;
+    logic [Mods-1:0] mod_sel;
+  } point_group_t;
+
   logic stage2_valid_q;
+  // The first flag is read from the copies of the point groups
+  // verilator lint_off UNUSEDSIGNAL
   step_t stage2_step_q;
+  // verilator lint_on UNUSEDSIGNAL
   meta_t stage2_meta_q;
   key_list_t stage2_key_q;
   logic [MaxPoints-1:0] stage2_grid_above_q;
-  logic [MaxPoints-1:0] stage2_write_q;
+
+  // Keep a copy of the valid and step fields per group of points, and the write flag of every
+  // point, so that none drives more than a few hundred pins. The attribute stops synthesis from
+  // joining the equal registers again.
+  (* keep *) logic [MaxPoints-1:0] stage2_write_q;
+  (* keep *) logic [PointGroups-1:0] stage2_take_q;
+  (* keep *) point_group_t [PointGroups-1:0] stage2_group_q;
   logic [MaxPoints-1:0] grid_above_next;
   logic [MaxPoints-1:0] grid_write_next;
 
@@ -309,18 +338,22 @@ module vol_trellis_last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage2_valid_q <= 1'b0;
+      stage2_take_q  <= '0;
     end else begin
       stage2_valid_q <= stage1_valid_q;
+      stage2_take_q  <= {PointGroups{stage1_valid_q}};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage1_valid_q) begin
-      stage2_step_q <= stage1_step_q;
-      stage2_meta_q <= stage1_meta_q;
-      stage2_key_q <= fold2.key;
-      stage2_grid_above_q <= grid_above_next;
-      stage2_write_q <= grid_write_next;
+    stage2_step_q <= stage1_step_q;
+    stage2_meta_q <= stage1_meta_q;
+    stage2_key_q <= fold2.key;
+    stage2_grid_above_q <= grid_above_next;
+    stage2_write_q <= grid_write_next;
+    for (int group = 0; group < PointGroups; group++) begin
+      stage2_group_q[group].first   <= stage1_step_q.first;
+      stage2_group_q[group].mod_sel <= stage1_step_q.mod_sel;
     end
   end
 
@@ -336,30 +369,35 @@ module vol_trellis_last
 
   // Route each grid entry from its lane and fold it in when its segment is in the pass
   for (genvar grid = 0; grid < MaxPoints; grid++) begin : g_grid
+    point_group_t point_group;
     logic [KeyW-1:0] held;
     logic held_above;
     logic [KeyW-1:0] candidate;
 
+    assign point_group = stage2_group_q[grid/GroupPoints];
+
     always_comb begin
       candidate = '1;
       for (int mod = 0; mod < Mods; mod++) begin
-        if (GridMap[grid].used[mod] && stage2_step_q.mod_sel[mod]) begin
+        if (GridMap[grid].used[mod] && point_group.mod_sel[mod]) begin
           candidate = stage2_key_q[GridMap[grid].lane[mod]];
         end
       end
     end
 
-    assign grid_used[grid] = (stage2_step_q.mod_sel & GridMap[grid].used) != '0;
-    assign held = stage2_step_q.first ? '1 : grid_q[grid];
-    assign held_above = stage2_step_q.first || grid_above_q[grid];
+    assign grid_used[grid] = (point_group.mod_sel & GridMap[grid].used) != '0;
+    assign held = point_group.first ? '1 : grid_q[grid];
+    assign held_above = point_group.first || grid_above_q[grid];
     assign grid_d[grid] = stage2_write_q[grid] ? least(held, candidate) : held;
     assign grid_above_d[grid] = held_above && (!stage2_write_q[grid] || stage2_grid_above_q[grid]);
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage2_valid_q) begin
-      grid_q       <= grid_d;
-      grid_above_q <= grid_above_d;
+    for (int grid = 0; grid < MaxPoints; grid++) begin
+      if (stage2_take_q[grid/GroupPoints]) begin
+        grid_q[grid]       <= grid_d[grid];
+        grid_above_q[grid] <= grid_above_d[grid];
+      end
     end
   end
 
@@ -424,11 +462,16 @@ module vol_trellis_last
   meta_t out_meta_q;
   logic [7:0] out_recover_q;
 
+  // Copy the valid per group of points, for the grid register of the reader
+  (* keep *) logic [PointGroups-1:0] out_take_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_take_q  <= '0;
     end else begin
       out_valid_q <= stage2_valid_q && stage2_step_q.last;
+      out_take_q  <= {PointGroups{stage2_valid_q && stage2_step_q.last}};
     end
   end
 
@@ -444,6 +487,7 @@ module vol_trellis_last
   end
 
   assign out_valid_o   = out_valid_q;
+  assign out_take_o    = out_take_q;
   assign out_meta_o    = out_meta_q;
   assign out_recover_o = out_recover_q;
 
@@ -503,6 +547,16 @@ module vol_trellis_last
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         in_valid_i && in_head_i.modulation == ModQpsk |-> &in_absent_i[Lanes-1:64])
     else $error("vol_trellis_last: QPSK path beyond the 16th slot");
+  end
+
+  // Copies follow their source
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |->
+                   in_mod_i == {(Lanes / 16) {in_head_i.modulation}})
+  else $error("vol_trellis_last: a copy of the modulation differs from the header");
+  for (genvar group = 0; group < PointGroups; group++) begin : g_copy_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_take_q[group] == out_valid_q &&
+                     stage2_take_q[group] == stage2_valid_q)
+    else $error("vol_trellis_last: a copied valid differs from its source");
   end
 
   // One result per step at the fixed latency

@@ -9,6 +9,8 @@ module vol_trellis_out
     input logic clk_i,
     input logic rst_ni,
     input logic in_valid_i,
+    // Copies of in_valid_i, one per group of grid points
+    input logic [MaxPoints/8-1:0] in_take_i,
     // The sub-node count of the step is not needed here
     // verilator lint_off UNUSEDSIGNAL
     input vol_tr_meta_t in_meta_i,
@@ -29,6 +31,7 @@ module vol_trellis_out
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LanesLog2 = $clog2(Lanes);
   localparam int unsigned GridPasses = MaxPoints / Lanes;
+  localparam int unsigned GroupPoints = MaxPoints / $bits(in_take_i);
 
   // Final passes of one ordering
   function automatic logic [2:0] out_passes(vol_mod_e modulation);
@@ -74,8 +77,15 @@ module vol_trellis_out
   end
 
   always_ff @(posedge clk_i) begin
+    for (int point = 0; point < MaxPoints; point++) begin
+      if (in_take_i[point/GroupPoints]) begin
+        grid_q[point] <= in_grid_i[point];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      grid_q <= in_grid_i;
       ctx_q <= in_meta_i.ctx;
       order_q <= step_info(in_meta_i.nt, in_meta_i.step).order;
       layer_q <= step_info(in_meta_i.nt, in_meta_i.step).layer;

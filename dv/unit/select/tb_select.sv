@@ -81,10 +81,12 @@ module tb_select;
       .rst_ni       (rst_n),
       .in_valid_i   (last_valid),
       .in_head_i    (last_head),
+      .in_mod_i     ({(Lanes / 16) {last_head.modulation}}),
       .in_meta_i    (last_meta),
       .in_metric_i  (last_metric),
       .in_absent_i  (last_absent),
       .out_valid_o  (last_out_valid),
+      .out_take_o   (),
       .out_meta_o   (last_out_meta),
       .out_grid_o   (last_out_grid),
       .out_recover_o(last_out_recover)
