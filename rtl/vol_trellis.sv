@@ -34,6 +34,9 @@ module vol_trellis
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned OpenW = 5;
+  localparam int unsigned PassBits = $bits(vol_pass_t);
+  localparam int unsigned PassOwners = 8;
+  localparam int unsigned PassSlice = (PassBits + PassOwners - 1) / PassOwners;
 
   logic trellis_re;
   logic mode_trellis_q;
@@ -53,6 +56,10 @@ module vol_trellis
   vol_last_head_t drive_last_head;
   vol_tr_meta_t drive_meta;
   vol_llr_ctx_t [TrContexts-1:0] ctx_llr;
+
+  logic owner_switch;
+  (* keep *) logic [Lanes-1:0] lane_owner_q;
+  (* keep *) logic [PassOwners-1:0] pass_owner_q;
 
   logic lane_pass_valid;
   vol_pass_t lane_pass;
@@ -122,6 +129,22 @@ module vol_trellis
   assign re_ready_o = trellis_re ? mode_trellis_q && drive_ready :
       !mode_trellis_q && sweep_re_ready_i;
 
+  // Copy the owner for each lane and pass slice
+  // The copies keep the lane and header multiplexers under a few hundred pins per select. The
+  // attribute stops synthesis from joining them again.
+  assign owner_switch = re_valid_i && trellis_re != mode_trellis_q &&
+      (mode_trellis_q ? drive_idle : exact_open_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_owner_q <= '0;
+      pass_owner_q <= '0;
+    end else if (owner_switch) begin
+      lane_owner_q <= {Lanes{trellis_re}};
+      pass_owner_q <= {PassOwners{trellis_re}};
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Search contexts and lane drive
   // ---------------------------------------------------------------------------
@@ -156,8 +179,18 @@ module vol_trellis
 
   // Give the lanes to the sweep or the search
   assign lane_pass_valid = mode_trellis_q ? drive_pass_valid : sweep_pass_valid_i;
-  assign lane_pass = mode_trellis_q ? drive_pass : sweep_pass_i;
-  assign lane_in = mode_trellis_q ? drive_lane : sweep_lane_i;
+
+  for (genvar slice = 0; slice < PassOwners; slice++) begin : g_pass_owner
+    localparam int unsigned Low = slice * PassSlice;
+    localparam int unsigned High = (Low + PassSlice < PassBits) ? Low + PassSlice : PassBits;
+    assign lane_pass[High-1:Low] = pass_owner_q[slice] ? drive_pass[High-1:Low] :
+        sweep_pass_i[High-1:Low];
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_owner
+    assign lane_in[lane] = lane_owner_q[lane] ? drive_lane[lane] : sweep_lane_i[lane];
+    assign final_metric_o[lane] = lane_owner_q[lane] ? out_metric[lane] : lane_res_metric[lane];
+  end
 
   vol_trellis_lanes #(
       .Cfg(Cfg)
@@ -281,7 +314,6 @@ module vol_trellis
   assign final_valid_o = mode_trellis_q ? out_valid : lane_res_valid && lane_res_pass.final_pass;
   assign final_pass_o = mode_trellis_q ? out_pass : lane_res_pass;
   assign final_ctx_o = mode_trellis_q ? out_ctx : lane_res_ctx;
-  assign final_metric_o = mode_trellis_q ? out_metric : lane_res_metric;
 
 `ifndef SYNTHESIS
   // Input stream holds until taken
@@ -303,6 +335,11 @@ module vol_trellis
   else $error("vol_trellis: search pass while the sweep owns the lanes");
   assert property (@(posedge clk_i) disable iff (!rst_ni) exact_done |-> exact_open_q != '0)
   else $error("vol_trellis: exact result without an open RE");
+
+  // Every copy of the owner follows the flag
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_owner_q == {Lanes{mode_trellis_q}}
+                   && pass_owner_q == {PassOwners{mode_trellis_q}})
+  else $error("vol_trellis: a copy of the lane owner differs from the flag");
 
   // Exactly one step in flight per select input
   logic select_open_q;
