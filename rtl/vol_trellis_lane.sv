@@ -26,8 +26,8 @@ module vol_trellis_lane
   logic signed [ResidW-1:0] resid[2];
   logic signed [ShiftW-1:0] shifted[2];
   logic signed [ResW-1:0] error[2];
+  logic signed [ResW-1:0] error_q[2];
   logic signed [SquareW:0] square[2];
-  logic [SquareW-1:0] square_q[2];
   logic [BaseW-1:0] base_q;
   logic idle_q;
   // The low byte of the sum only carries into the rounded metric
@@ -66,26 +66,25 @@ module vol_trellis_lane
     end
   end
 
+  // Stage 2: errors and base metric
+  always_ff @(posedge clk_i) begin
+    error_q <= error;
+    base_q  <= BaseW'(lane_q.parent) + BaseW'(cost_i[0][level[0]]) + BaseW'(cost_i[1][level[1]]);
+    idle_q  <= !lane_q.valid;
+  end
+
   // Square the errors
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
-      square[axis] = error[axis] * error[axis];
+      square[axis] = error_q[axis] * error_q[axis];
     end
-  end
-
-  // Stage 2: squares and base metric
-  always_ff @(posedge clk_i) begin
-    for (int axis = 0; axis < 2; axis++) begin
-      square_q[axis] <= square[axis][SquareW-1:0];
-    end
-    base_q <= BaseW'(lane_q.parent) + BaseW'(cost_i[0][level[0]]) + BaseW'(cost_i[1][level[1]]);
-    idle_q <= !lane_q.valid;
   end
 
   // Stage 3: round the distance and add
   // The distance is rounded inside the sum, which gives the same value as rounding and
   // saturating it first, because every term is non-negative.
-  assign total = {base_q, 8'd0} + TotalW'(square_q[0]) + TotalW'(square_q[1]) + TotalW'(128);
+  assign total = {base_q, 8'd0} + TotalW'(square[0][SquareW-1:0]) + TotalW'(square[1][SquareW-1:0]) +
+      TotalW'(128);
 
   always_ff @(posedge clk_i) begin
     if (idle_q || total[TotalW-1:8] > (TotalW - 8)'(MetricMax)) begin
