@@ -859,6 +859,15 @@ a parent metric, a partial sum ``part`` (S19.10, complex) and the level pair
 A saturated metric never becomes a minimum while an unsaturated one exists,
 because every other term only adds.
 
+A lane takes three cycles (``LaneLatency``). The first registers the lane
+input beside the pass tables, the second forms the saturated residuals and the
+parent plus costs, and the third squares, sums, rounds and saturates. The
+tables ``c``, ``ltab`` and the costs are registered once for every 64 lanes,
+and every lane has its own register of the lane owner (sweep or search), so
+that no table bit or owner flag drives more than a few hundred pins. The
+selection tree, the last-depth folds and the partial sum update copy their
+step fields and valid flags the same way.
+
 Exact mode
 ----------
 
@@ -1102,6 +1111,80 @@ Rules for corner cases
   per RE that uses the estimate.
 * The layer pivot uses the exact ``CQINV`` while the loading uses the rounded
   ``CQ2``, which biases the pivot by at most 0.13% (256-QAM).
+
+Synthesis
+---------
+
+You can synthesize each unit alone at the slow corner with ``make
+synth-units`` (``SYNTH_UNITS`` picks the units). For every unit it prints the
+registers of each instance, the 25 largest register groups, the macros by kind
+and the widest nets traced back to their source, and it ends with one line per
+unit. The worst slack is given twice: by the synthesis tool's layout estimate,
+which counts buffers on wide nets, and with ideal clocks and unbuffered wires
+before repair. ``tools/README.rst`` describes the reports behind the figures.
+
+.. list-table:: Units synthesized alone at 3,125 ps (``make synth-units``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Area (um2)
+     - Slack, layout estimate (ps)
+     - Slack, ideal clocks (ps)
+   * - ``vol_mon``
+     - 15,253
+     - 3,264
+     - 0
+     - 2,157
+     - +1
+     - -85
+   * - ``vol_trellis``
+     - 1,455,048
+     - 184,781
+     - 106 (96 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``)
+     - 235,565
+     - +4
+     - -95
+
+The other units have not been synthesized alone with these reports. In
+``vol_trellis`` the registers divide as follows.
+
+.. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
+   :header-rows: 1
+
+   * - Instance
+     - Registers
+     - Largest groups
+   * - ``u_mac``
+     - 51,712
+     - ``m3_product_q`` (7,169), five part and sum stages of 3,968 each
+   * - ``u_lanes``
+     - 45,930
+     - lane inputs ``lane_q`` (22,272), errors (7,680), base metrics
+       (5,632), metrics (5,120), pass tables ``tab_q`` (4,640)
+   * - ``u_drive``
+     - 42,196
+     - lane inputs ``lane_q`` (22,272), ``hold_q`` (4,800), ``pos_q`` (3,221)
+   * - ``u_select``
+     - 21,109
+     - merge tree data (18,704)
+   * - ``u_last``
+     - 17,454
+     - grid (5,376) and the keys of the two fold stages (5,376 each)
+   * - ``u_out``
+     - 5,145
+     - grid of the final passes (5,120)
+   * - top level
+     - 1,235
+     - side pipeline, copies of the lane owner and of the modulation
+
+The lanes, the selection tree, the partial sum update and the last depth
+drive no net wider than 905 pins (``stage1_step_q`` of the last depth, the
+modulation select of its second fold). The wider nets of the unit are set by
+``vol_trellis_drive`` and the RE fields at its input (see
+``doc/known_issues.rst``).
 
 Departures from the plan
 ------------------------

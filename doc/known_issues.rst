@@ -178,6 +178,20 @@ Weaknesses
        the purge on, every symbol above the threshold counts, so a long
        256-QAM job at four layers can pass 65,535, and ``CNT_RECOVERIES``
        then adds the saturated value.
+   * - Wide nets of the trellis lane drive
+     - In ``vol_trellis`` synthesized alone, the nets below still drive
+       thousands of pins, counted through the buffers and inverters of
+       synthesis. The router must build a tree on each of them. The fix is the
+       same as for the lane owner, a registered copy per group of lanes.
+
+       * the input handshake of ``vol_trellis_drive`` (10,841 pins), from
+         ``re_valid_i``, ``llr_credit_i`` and the intake registers;
+       * ``b_q`` and ``b_valid_q`` of the drive (5,984 pins) and ``c_q`` with
+         ``c_valid_q`` (3,190 pins);
+       * single bits of ``c_q`` (up to 3,012 pins each) and the decode of
+         ``c_q[36:35]`` (up to 2,821 pins);
+       * two bits of the RE input ``re_i`` (``re_i[8802:8801]``, 3,201 pins),
+         decoded by the intake.
    * - Arrays read past their end in the netlist
      - The synthesis front end still warns that reads of arrays whose size is
        not a power of two can pass their end in ``vol_chol``,
@@ -200,7 +214,7 @@ Weaknesses
        each, which are not built. The per-bit minima of ``vol_llr_out``,
        which missed by 350 ps before, now take two stages and are no longer
        among the 20 worst endpoints.
-       ``vol_trellis`` synthesized alone misses by 181 ps on paths from its
-       ``sweep_lane_i`` inputs under the unit's 625 ps input delay, and meets
-       with 43 ps to spare when those inputs come from registers, as they do
-       in the full design.
+       ``vol_trellis`` synthesized alone (``make synth-units``) meets by the
+       layout estimate with 4 ps to spare, and misses by 95 ps with ideal
+       clocks, on paths from the survivor registers into the products of the
+       partial sum update.
