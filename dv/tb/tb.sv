@@ -1108,6 +1108,9 @@ module tb
   // Throughput
   // ---------------------------------------------------------------------------
 
+  // Detection mode of the streams that run_stream pushes
+  int stream_mode = 0;
+
   // Push a stream of one shape and return the cycles from the first push to the last interrupt,
   // and from the first to the last job end
   task automatic run_stream(input int count, input int nt, input int nr, input int modulation,
@@ -1120,7 +1123,7 @@ module tb
     vol_tb_job jobs[$];
     for (int i = 0; i < count; i++) begin
       vol_tb_job job = new();
-      job.encode(nt, nr, modulation, 0, density, apriori, nsc, nsym);
+      job.encode(nt, nr, modulation, stream_mode, density, apriori, nsc, nsym);
       job.scale = gen.random_scale();
       gen.place(job);
       gen.fill(job);
@@ -1192,6 +1195,7 @@ module tb
     longint unsigned steady;
     real per_re;
     int short_nsc[4] = '{48, 60, 96, 12};
+    int linear_modulation[2] = '{1, 3};
     int count = 16;
     group = "tb_short_streams";
     $display("[%0d] short streams with a fixed 100-cycle memory latency", cycle);
@@ -1222,6 +1226,19 @@ module tb
         end
       end
     end
+
+    // Print linear streams at three and four layers, which have no target
+    stream_mode = 2;
+    for (int nt = 3; nt <= 4; nt++) begin
+      foreach (linear_modulation[m]) begin
+        run_stream(count, nt, 4, linear_modulation[m], 0, 1, 96, 1, total, single, steady);
+        if (hung) break;
+        $display(
+            "make test, tb_short_streams: %0dx4 %0d-QAM linear, NSC 96, NSYM 1, one estimate per 1, %0d jobs: %.3f cycles/RE between the first and last job end (target none)",
+            nt, 4 << (2 * linear_modulation[m]), count, real'(steady) / real'((count - 1) * 96));
+      end
+    end
+    stream_mode = 0;
   endtask
 
   // ---------------------------------------------------------------------------
