@@ -8,7 +8,9 @@ import re
 import subprocess
 import sys
 
+ROOT = pathlib.Path(__file__).resolve().parent.parent
 COVER = re.compile(r"^cover (\S+) (\d+)$")
+EXCLUSION = re.compile(r"^(?P<file>\S+?):(?P<line>\d+)(?::(?P<kind>\w+))?\s+`(?P<text>[^`]+)`\s+(?P<reason>.*)$")
 
 
 def parse_point(line):
@@ -21,25 +23,91 @@ def parse_point(line):
     return fields, int(count)
 
 
-def read_exclusions(path):
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def find_line(lines, text, hint):
+    """Return the number of the line that holds the text, or None and the reason.
+
+    A text found on several lines must still be on the hint line, because the
+    nearest of them need not be the one that was meant.
+    """
+    wanted = squeeze(text)
+    found = [number for number, line in enumerate(lines, 1) if wanted in squeeze(line)]
+    if not found:
+        return None, "text not found"
+    if len(found) == 1:
+        return found[0], ""
+    if hint in found:
+        return hint, ""
+    return None, f"text found on lines {', '.join(map(str, found))} and not on the hint line"
+
+
+def function_end(lines, start):
+    """Return the number of the endfunction line that closes the function on line start."""
+    for number in range(start, len(lines) + 1):
+        if lines[number - 1].split()[:1] == ["endfunction"]:
+            return number
+    return None
+
+
+def read_exclusions(path, root, problems):
+    """Map (file, first line, last line, kind) to the reason, each found by its text.
+
+    The kind function takes every point of the function that starts on the line.
+    """
     exclusions = {}
+    sources = {}
+    moved = 0
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        where, _, reason = line.partition(" ")
-        if not reason.strip():
-            sys.exit(f"coverage: {path}:{number} has no reason")
-        parts = where.split(":")
-        kind = parts[2] if len(parts) > 2 else ""
-        exclusions[(parts[0], parts[1], kind)] = reason.strip()
+        where = f"{path}:{number}"
+        match = EXCLUSION.match(line)
+        if not match:
+            problems.append(f"{where} is not FILE:LINE[:KIND] `TEXT` REASON")
+            continue
+        if not match["reason"].strip():
+            problems.append(f"{where} has no reason")
+            continue
+        name = match["file"]
+        if name not in sources:
+            source = root / name
+            sources[name] = source.read_text().splitlines() if source.exists() else None
+        if sources[name] is None:
+            problems.append(f"{where} names {name}, which does not exist")
+            continue
+
+        # Find the line by its text, and take the number as a hint only
+        hint = int(match["line"])
+        found, error = find_line(sources[name], match["text"], hint)
+        if found is None:
+            problems.append(f"{where} `{match['text']}` in {name}: {error}")
+            continue
+        if found != hint:
+            moved += 1
+            print(f"coverage: exclusion {name}:{hint} is now at line {found}")
+        kind = match["kind"] or ""
+        last = found
+        if kind == "function":
+            last = function_end(sources[name], found)
+            if last is None:
+                problems.append(f"{where} `{match['text']}` in {name}: no endfunction after it")
+                continue
+        exclusions[(name, found, last, kind)] = match["reason"].strip()
+    if moved:
+        print(f"coverage: {moved} exclusions have moved, so their line hints can be updated")
     return exclusions
 
 
-def excluded(fields, exclusions):
-    for kind in (fields.get("o", ""), ""):
-        if (fields["f"], fields["l"], kind) in exclusions:
-            return (fields["f"], fields["l"], kind)
+def excluded(fields, by_file):
+    line = int(fields["l"])
+    for rule in by_file.get(fields["f"], []):
+        _, first, last, kind = rule
+        if first <= line <= last and kind in ("", "function", fields.get("o")):
+            return rule
     return None
 
 
@@ -80,7 +148,10 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True)
 
     # Keep the RTL points, drop the excluded ones, and fold the instances of each point
-    exclusions = read_exclusions(args.exclusions)
+    exclusions = read_exclusions(args.exclusions, ROOT, problems)
+    by_file = collections.defaultdict(list)
+    for rule in exclusions:
+        by_file[rule[0]].append(rule)
     used = set()
     points = {}
     kept_lines = ["# SystemC::Coverage-3\n"]
@@ -90,7 +161,7 @@ def main():
         fields, count = parse_point(line)
         if not fields.get("f", "").startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
-        rule = excluded(fields, exclusions)
+        rule = excluded(fields, by_file)
         if rule:
             used.add(rule)
             continue
@@ -99,7 +170,8 @@ def main():
         points[key] = points.get(key, 0) + count
     for rule in exclusions:
         if rule not in used:
-            problems.append(f"exclusion {':'.join(p for p in rule if p)} matches no point")
+            name, first, _, kind = rule
+            problems.append(f"exclusion {name}:{first}{':' + kind if kind else ''} matches no point")
 
     # Annotate the sources from the filtered data
     filtered = args.dir / "filtered.dat"
