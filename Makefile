@@ -17,12 +17,20 @@ FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv dv/for
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
-VERILATOR_TOP := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-O2 -j $(JOBS) -CFLAGS -O1
-# The unit benches also treat the random start values as edges. The top-level
-# testbench does not, because a rising clock edge at time 0 would run the
-# design's assertions on random state before its reset falls.
-VERILATOR_SIM := $(VERILATOR_TOP) --x-initial-edge
+VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-O2 -j $(JOBS)
+
+# The unit benches run for seconds, so their C++ is built without optimization
+# to shorten the build. They also treat the random start values as edges. The top-level testbench does not, because a rising clock edge at
+# time 0 would run the design's assertions on random state before its reset
+# falls.
+VERILATOR_SIM := $(VERILATOR_BUILD) -CFLAGS -O0 --x-initial-edge
+
+# The top-level testbench is built once, with coverage, at Verilator's default
+# C++ optimization, which leaves the code run once at start-up at -O0. Its
+# coverage tables form one function that gcc had not compiled at -O1 after
+# half an hour.
+VERILATOR_TOP := $(VERILATOR_BUILD) --coverage-line --coverage-user
 
 .PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top test-mutants

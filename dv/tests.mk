@@ -39,16 +39,33 @@ test-python: test-model
 		$(abspath $(MODEL_BUILD))/libvol_model.so && VOL_BUILD=$(abspath $(MODEL_BUILD)) \
 		$(PYTHON) dv/python/check_review.py)
 
-# Unit and top-level testbenches in the simulator and in Verilator
+# Build a Verilator model in its own folder, with the log beside it. Verilator
+# skips a build whose inputs are unchanged, so the model keeps its date and the
+# coverage data of its runs stays current. A failed build removes the model, so
+# that no test runs a stale one.
+#   $(call vl_build,MODEL,COMMAND)
+define vl_build
+	@echo "build: $(1)"
+	@mkdir -p $(dir $(1))
+	@MAKEFLAGS= $(2) > $(dir $(1))build.log 2>&1 || { rm -f $(1); tail -n 20 $(dir $(1))build.log; exit 1; }
+endef
+
+# Unit and top-level testbenches in the simulator and in Verilator. The
+# Verilator runs of the coverage benches also write their data beside the log.
 #   $(call bench,NAME,FILELIST,TOP,CSOURCES,OPTIONS,PLUSARGS)
 define bench
 t-$(1)-sim: $$(LOGS)/expected.txt
 	$$(call run_test,$(1)_sim,$$(call sim_run,$(2),$(4),$(3),$$(SEED),--timescale 1ns/1ps $(5) $(6)))
 
-t-$(1)-verilator: $$(LOGS)/expected.txt
-	$$(call run_test,$(1)_verilator,$$(VERILATOR_SIM) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model \
-		-f $(2) $(4) $(5) --top-module $(3) --Mdir $$(BUILD)/$(1)_vl -o $(3) \
-		&& $$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2 $(6))
+$$(BUILD)/$(1)_vl/$(3): FORCE
+	$$(call vl_build,$$@,$$(if $$(filter $(1),$$(COV_BENCHES)),$$(COV_VERILATOR),$$(VERILATOR_SIM)) \
+		--timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model -f $(2) $(4) $(5) --top-module $(3) \
+		--Mdir $$(BUILD)/$(1)_vl -o $(3))
+
+t-$(1)-verilator $$(LOGS)/$(1)_verilator.dat: $$(BUILD)/$(1)_vl/$(3) | $$(LOGS)/expected.txt
+	$$(call run_test,$(1)_verilator,rm -f $$(LOGS)/$(1)_verilator.dat && $$(BUILD)/$(1)_vl/$(3) \
+		+verilator+seed+$$(SEED) +verilator+rand+reset+2 \
+		$$(if $$(filter $(1),$$(COV_BENCHES)),+verilator+coverage+file+$$(LOGS)/$(1)_verilator.dat) $(6))
 endef
 
 MODEL_DPI_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_trellis.c dv/model/vol_model_dpi.c
@@ -114,26 +131,31 @@ test-mutants: $(LOGS)/expected.txt
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
-# Top-level testbench in Verilator at 64 lanes, from a random start state. Its
-# model library is built in a folder of its own, so that this build never
+# Top-level testbench in Verilator at 64 lanes, from a random start state. It
+# is built once with coverage, and every run writes its data beside its log.
+# Its model library is built in a folder of its own, so that this build never
 # relinks the library that test-model is writing.
 TOP_VL := $(BUILD)/tb_top_vl
 TOP_VL_MODEL := $(BUILD)/tb_top_vl_model
-TOP_VL_RUN = $(TOP_VL)/tb +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1)
+TOP_VL_RUN = rm -f $(2) && $(TOP_VL)/tb +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1) +cover \
+	+verilator+coverage+file+$(2)
 
-t-tb_top-verilator-model:
+# Relink the testbench when the model library changes, because Verilator does
+# not track a library named on its command line.
+$(TOP_VL)/tb: FORCE
 	@$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(TOP_VL_MODEL)) lib > /dev/null
+	@if [ $(TOP_VL_MODEL)/libvol_model.a -nt $@ ]; then rm -f $@; fi
+	$(call vl_build,$@,$(VERILATOR_TOP) --timescale 1ns/1ps -f $(TOP_F) \
+		$(abspath $(TOP_VL_MODEL))/libvol_model.a -LDFLAGS -lm -GLayout=1 --top-module tb --Mdir $(TOP_VL) -o tb)
 
-t-tb_top-verilator: $(LOGS)/expected.txt t-tb_top-verilator-model
-	$(call run_test,tb_top_verilator,$(VERILATOR_TOP) --timescale 1ns/1ps -f $(TOP_F) \
-		$(abspath $(TOP_VL_MODEL))/libvol_model.a -LDFLAGS -lm -GLayout=1 --top-module tb --Mdir $(TOP_VL) -o tb \
-		&& $(call TOP_VL_RUN,$(SEED)))
+t-tb_top-verilator $(LOGS)/tb_top_verilator.dat: $(TOP_VL)/tb | $(LOGS)/expected.txt
+	$(call run_test,tb_top_verilator,$(call TOP_VL_RUN,$(SEED),$(LOGS)/tb_top_verilator.dat))
 
 # One directed top-level test in the Verilator build above
 #   $(call top_test_verilator,NAME,SEED,PLUSARGS)
 define top_test_verilator
-t-tb_top-verilator-$(subst _,-,$(1)): t-tb_top-verilator
-	$$(call run_test,tb_top_verilator_$(1),$$(call TOP_VL_RUN,$(2)) $(3))
+t-tb_top-verilator-$(subst _,-,$(1)) $$(LOGS)/tb_top_verilator_$(1).dat: $$(TOP_VL)/tb | $$(LOGS)/expected.txt
+	$$(call run_test,tb_top_verilator_$(1),$$(call TOP_VL_RUN,$(2),$$(LOGS)/tb_top_verilator_$(1).dat) $(3))
 endef
 
 $(eval $(call top_test_verilator,outer_points,3,+test=outer_points))
@@ -156,5 +178,6 @@ test-verilator-top:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
 	@echo tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%) > $(LOGS)/expected.txt
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) t-tb_top-verilator \
+		$(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt

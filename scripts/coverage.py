@@ -8,6 +8,10 @@ import re
 import subprocess
 import sys
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from summarize import judge  # noqa: E402
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 COVER = re.compile(r"^cover (\S+) (\d+)$")
 EXCLUSION = re.compile(r"^(?P<file>\S+?):(?P<line>\d+)(?::(?P<kind>\w+))?\s+`(?P<text>[^`]+)`\s+(?P<reason>.*)$")
@@ -113,22 +117,29 @@ def excluded(fields, by_file):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--dir", type=pathlib.Path, required=True)
+    parser.add_argument("--logs", type=pathlib.Path, required=True,
+                        help="folder of the runs' logs and data files")
+    parser.add_argument("--out", type=pathlib.Path, required=True)
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--runs", nargs="+", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
     problems = []
 
-    # Collect the data files of the runs that finished
+    # Take the data of every run that passed
     data = []
     cover_runs = 0
     hits = collections.OrderedDict()
     for run in args.runs:
-        dat = args.dir / f"{run}.dat"
-        log = args.dir / "logs" / f"{run}.log"
-        state = "data" if dat.exists() else "NO DATA"
-        if dat.exists():
+        dat = args.logs / f"{run}.dat"
+        log = args.logs / f"{run}.log"
+        passed, note = judge(log)
+        if not passed:
+            problems.append(f"run {run} did not pass ({note})")
+        elif not dat.exists():
+            problems.append(f"run {run} wrote no data")
+        else:
             data.append(str(dat))
         found = False
         if log.exists():
@@ -138,12 +149,14 @@ def main():
                     found = True
                     hits[match.group(1)] = hits.get(match.group(1), 0) + int(match.group(2))
         cover_runs += found
-        print(f"coverage: run {run:24s} {state}{', cover points' if found else ''}")
+        state = "data" if dat.exists() else "NO DATA"
+        print(f"coverage: run {run:36s} {state}{', cover points' if found else ''}")
     if not data:
+        print("\n".join(f"FAIL {problem}" for problem in problems))
         sys.exit("coverage: no run wrote coverage data")
 
     # Merge with the Verilator tool
-    merged = args.dir / "merged.dat"
+    merged = args.out / "merged.dat"
     print(f"coverage: merging {len(data)} data files")
     subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True)
 
@@ -174,9 +187,9 @@ def main():
             problems.append(f"exclusion {name}:{first}{':' + kind if kind else ''} matches no point")
 
     # Annotate the sources from the filtered data
-    filtered = args.dir / "filtered.dat"
+    filtered = args.out / "filtered.dat"
     filtered.write_text("".join(kept_lines))
-    annotated = args.dir / "annotated"
+    annotated = args.out / "annotated"
     subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
                     str(filtered)], check=True, stdout=subprocess.DEVNULL)
     print(f"coverage: annotated sources in {annotated}, {len(used)} exclusions applied")
@@ -214,7 +227,7 @@ def main():
 
     lines += [f"FAIL {problem}" for problem in problems]
     lines.append("coverage: " + ("FAIL" if problems else "PASS"))
-    (args.dir / "summary.txt").write_text("\n".join(lines) + "\n")
+    (args.out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 1 if problems else 0
 
