@@ -123,10 +123,16 @@ $(eval $(call top_test,tb_whiten,$$(SEED),+test=whiten))
 $(eval $(call top_test,tb_stress,$$(SEED),+test=stress))
 $(eval $(call top_test,tb_faults,$$(SEED),+test=faults))
 
-# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test
-test-mutants: $(LOGS)/expected.txt
+# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test.
+# The runs of make test stand for the unmutated runs of the tests that the
+# table names, and a top-level test stops at its first failed check, which
+# already kills its mutant.
+MUTANT_TESTS := tb_top tb_dma tb_chol tb_lanes tb_trellis tb_linear tb_whiten
+
+test-mutants: $(LOGS)/expected.txt $(MUTANT_TESTS:%=t-%-sim)
 	$(call run_test,mutants,$(PYTHON) scripts/mutants.py --build $(abspath $(BUILD))/mutants run \
-		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt)
+		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt --baseline-logs $(abspath $(LOGS)) \
+		--stop-on 'FAIL ')
 
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))

@@ -511,11 +511,24 @@ def stop(process):
         process.wait()
 
 
+def new_failure(watch, marker, offset):
+    """Return the first line from offset on that starts with the marker, and the next offset."""
+    with watch.open("rb") as handle:
+        handle.seek(offset)
+        text = handle.read()
+    complete = text.rfind(b"\n") + 1
+    for line in text[:complete].decode(errors="replace").splitlines():
+        if line.startswith(marker):
+            return line, offset + complete
+    return "", offset + complete
+
+
 def run_make(tree, goals, args, log, watch=None):
-    """Return make's exit status, "time-out" or "log limit"."""
+    """Return make's exit status, "time-out", "log limit" or "failed"."""
     command = ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1",
                f"SEED={args.seed}"] + goals
     deadline = time.monotonic() + args.timeout
+    offset = 0
     with log.open("w") as handle:
         process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
@@ -532,6 +545,13 @@ def run_make(tree, goals, args, log, watch=None):
             if watch and watch.exists() and watch.stat().st_size > args.log_limit << 20:
                 stop(process)
                 return "log limit"
+
+            # Stop at the first failed check, which already decides the run
+            if watch and args.stop_on and watch.exists():
+                line, offset = new_failure(watch, args.stop_on, offset)
+                if line:
+                    stop(process)
+                    return "failed"
             if time.monotonic() > deadline:
                 stop(process)
                 return "time-out"
@@ -613,6 +633,9 @@ def run_one(row, args, lists):
         if not detail:
             return row, "log limit", f"{moved}log passed {args.log_limit} MB", elapsed
         return row, "killed", f"{moved}log cut at {args.log_limit} MB; {detail}", elapsed
+    if status == "failed":
+        line, _ = new_failure(log, args.stop_on, 0)
+        return row, "killed", f"{moved}stopped at {line.strip()[:100]}", elapsed
     ok, note = judge(log)
     if ok:
         return row, "survived", moved + note, elapsed
@@ -621,23 +644,37 @@ def run_one(row, args, lists):
 
 
 def baseline(tests, args, lists):
-    """Run each test once on an unmutated copy, which must pass."""
+    """Check that each test passes unmutated, from its log of this tree or on a copy."""
+    tests = sorted(test for test in tests if test in lists)
+    problems = []
+
+    # Take the tests that have a log of this tree
+    if args.baseline_logs:
+        for test in list(tests):
+            log = pathlib.Path(args.baseline_logs) / f"{test}_{args.target}.log"
+            if not log.exists():
+                continue
+            ok, note = judge(log)
+            print(f"run: baseline {test} {'passed' if ok else 'FAILED'} in {log}: {note}", flush=True)
+            if not ok:
+                problems.append(f"baseline {test} fails ({note})")
+            tests.remove(test)
+
+    # Run the others on an unmutated copy
     tree = pathlib.Path(args.build) / "baseline"
     copy_tree(args.root, tree, args.build)
-    goals = ["lint-slang"] + [f"t-{test}-{args.target}" for test in sorted(tests) if test in lists]
+    goals = ["lint-slang"] + [f"t-{test}-{args.target}" for test in tests]
     print(f"run: baseline {' '.join(goals)}", flush=True)
     status = run_make(tree, goals, args, tree / "make.log")
     if status == "time-out":
-        return [f"baseline ran past {args.timeout} s"]
+        return problems + [f"baseline ran past {args.timeout} s"]
     if status != 0:
-        return [f"baseline build check or make failed, see {tree / 'make.log'}"]
-    problems = []
-    for test in sorted(tests):
-        if test in lists:
-            ok, note = judge(test_log(tree, test, args))
-            print(f"run: baseline {test} {'passed' if ok else 'FAILED'}: {note}", flush=True)
-            if not ok:
-                problems.append(f"baseline {test} fails ({note})")
+        return problems + [f"baseline build check or make failed, see {tree / 'make.log'}"]
+    for test in tests:
+        ok, note = judge(test_log(tree, test, args))
+        print(f"run: baseline {test} {'passed' if ok else 'FAILED'}: {note}", flush=True)
+        if not ok:
+            problems.append(f"baseline {test} fails ({note})")
     return problems
 
 
@@ -734,6 +771,11 @@ def main():
     run_parser.add_argument("--target", choices=("sim", "verilator"), default="sim",
                             help="simulator of the test")
     run_parser.add_argument("--waivers", default=None)
+    run_parser.add_argument("--baseline-logs", default=None,
+                            help="test logs of this tree, which stand for the unmutated runs")
+    run_parser.add_argument("--stop-on", default=None,
+                            help="start of the line by which a testbench reports a failed check; "
+                                 "a test is stopped and its mutant killed at the first such line")
 
     args = parser.parse_args()
     args.root = args.root.resolve()
