@@ -33,9 +33,9 @@ VERILATOR_SIM := $(VERILATOR_BUILD) -CFLAGS -O0 --x-initial-edge
 VERILATOR_TOP := $(VERILATOR_BUILD) --coverage-line --coverage-user
 
 .PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
-	test-header test-model test-python test-units test-top test-mutants
+	test-header test-model test-python test-units test-top test-mutants seeds
 
-all: lint test elab
+all: lint test elab formal coverage
 
 # Every tool that the checks call must be on the path
 check-tools:
@@ -109,8 +109,22 @@ test:
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
 
 # ---------------------------------------------------------------------------
-# Mutants: deliberate test bugs applied to copies, outside the per-landing tests
+# Long runs outside the per-landing checks
 # ---------------------------------------------------------------------------
+
+# Unit and top-level tests at more seeds, each seed with its own logs
+SEEDS ?= 2 3 4 5
+
+seeds:
+	@status=0; for seed in $(SEEDS); do \
+		echo "seeds: seed $$seed"; \
+		rm -rf $(BUILD)/seeds/$$seed && mkdir -p $(BUILD)/seeds/$$seed; \
+		echo $(UNIT_TESTS) $(TOP_TESTS) > $(BUILD)/seeds/$$seed/expected.txt; \
+		$(MAKE) --no-print-directory -k -j$(JOBS) LOGS=$(BUILD)/seeds/$$seed SEED=$$seed test-units test-top; \
+		$(PYTHON) scripts/summarize.py $(BUILD)/seeds/$$seed dv/known_failures.txt || status=1; \
+	done; exit $$status
+
+# Mutants: deliberate test bugs applied to copies, every row with its own test
 
 MUTANT_UNITS ?= csr seq dma ingest gram chol chbuf mf trellis sweep llr mon
 
