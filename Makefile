@@ -33,7 +33,7 @@ VERILATOR_SIM := $(VERILATOR_BUILD) -CFLAGS -O0 --x-initial-edge
 VERILATOR_TOP := $(VERILATOR_BUILD) --coverage-line --coverage-user
 
 .PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
-	test-header test-model test-python test-units test-top test-mutants seeds
+	test-header test-model test-python test-units test-top test-mutants seeds test-verilator-256
 
 all: lint test elab formal coverage
 

@@ -5,7 +5,12 @@ comma := ,
 UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf \
 	tb_whiten
 TOP_VL_TESTS := outer_points malformed_timing trellis_jobs trellis_shapes trellis_invariant linear whiten stress faults
-UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
+
+# The lane-array benches at 256 lanes run in Verilator outside make test, because
+# the simulator runs them at that size and Verilator at 64 lanes
+VL_256_BENCHES := tb_lanes tb_trellis tb_select
+VL_BENCHES := $(filter-out $(VL_256_BENCHES),$(UNIT_BENCHES))
+UNIT_TESTS := $(UNIT_BENCHES:%=%_sim) $(VL_BENCHES:%=%_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_short_streams tb_outer_points tb_malformed_timing tb_trellis_jobs \
 	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults \
 	tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%)
@@ -88,7 +93,13 @@ $(eval $(call bench,tb_select64,dv/unit/select/tb_select.f,tb_select,,-GLayout=1
 t-chol-accuracy: t-tb_chol-verilator
 	$(call run_test,chol_accuracy,$(PYTHON) dv/unit/chol/check_factors.py $(CHOL_DUMP))
 
-test-units: $(foreach t,$(UNIT_BENCHES),t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
+test-units: $(UNIT_BENCHES:%=t-%-sim) $(VL_BENCHES:%=t-%-verilator) t-chol-accuracy
+
+test-verilator-256:
+	@rm -rf $(BUILD)/logs_256 && mkdir -p $(BUILD)/logs_256
+	@echo $(VL_256_BENCHES:%=%_verilator) > $(BUILD)/logs_256/expected.txt
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) LOGS=$(BUILD)/logs_256 $(VL_256_BENCHES:%=t-%-verilator)
+	@$(PYTHON) scripts/summarize.py $(BUILD)/logs_256 dv/known_failures.txt
 
 # Top-level testbench: the default tests in the simulator and from a random
 # start state, throughput and the single directed tests on their own
