@@ -101,11 +101,14 @@ synth-units:
 include dv/tests.mk
 include dv/coverage.mk
 
+# Name the top-level Verilator build first, so that it starts at once. It and
+# its runs are the longest chain of the test, and make would otherwise start
+# it after most of the other jobs.
 test:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-header test-model test-python test-units test-top \
-		test-mutants
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_VL)/tb test-header test-model test-python test-units \
+		test-top test-mutants
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
 
 # ---------------------------------------------------------------------------
