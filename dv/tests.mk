@@ -55,22 +55,29 @@ define vl_build
 	@MAKEFLAGS= $(2) > $(dir $(1))build.log 2>&1 || { rm -f $(1); tail -n 20 $(dir $(1))build.log; exit 1; }
 endef
 
-# Unit and top-level testbenches in the simulator and in Verilator. The
-# Verilator runs of the coverage benches also write their data beside the log.
+# Unit and top-level testbenches in the simulator and in Verilator, and a
+# second Verilator build with coverage for make coverage. The unit benches are
+# built twice because coverage changes the draws of their random generators,
+# and make test keeps the stimulus of the plain build.
 #   $(call bench,NAME,FILELIST,TOP,CSOURCES,OPTIONS,PLUSARGS)
 define bench
 t-$(1)-sim: $$(LOGS)/expected.txt
 	$$(call run_test,$(1)_sim,$$(call sim_run,$(2),$(4),$(3),$$(SEED),--timescale 1ns/1ps $(5) $(6)))
 
 $$(BUILD)/$(1)_vl/$(3): FORCE
-	$$(call vl_build,$$@,$$(if $$(filter $(1),$$(COV_BENCHES)),$$(COV_VERILATOR),$$(VERILATOR_SIM)) \
-		--timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model -f $(2) $(4) $(5) --top-module $(3) \
-		--Mdir $$(BUILD)/$(1)_vl -o $(3))
+	$$(call vl_build,$$@,$$(VERILATOR_SIM) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model -f $(2) $(4) $(5) \
+		--top-module $(3) --Mdir $$(BUILD)/$(1)_vl -o $(3))
 
-t-$(1)-verilator $$(LOGS)/$(1)_verilator.dat: $$(BUILD)/$(1)_vl/$(3) | $$(LOGS)/expected.txt
-	$$(call run_test,$(1)_verilator,rm -f $$(LOGS)/$(1)_verilator.dat && $$(BUILD)/$(1)_vl/$(3) \
-		+verilator+seed+$$(SEED) +verilator+rand+reset+2 \
-		$$(if $$(filter $(1),$$(COV_BENCHES)),+verilator+coverage+file+$$(LOGS)/$(1)_verilator.dat) $(6))
+t-$(1)-verilator: $$(BUILD)/$(1)_vl/$(3) | $$(LOGS)/expected.txt
+	$$(call run_test,$(1)_verilator,$$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2 $(6))
+
+$$(BUILD)/$(1)_cov/$(3): FORCE
+	$$(call vl_build,$$@,$$(COV_VERILATOR) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model -f $(2) $(4) $(5) \
+		--top-module $(3) --Mdir $$(BUILD)/$(1)_cov -o $(3))
+
+$$(LOGS)/$(1)_coverage.dat: $$(BUILD)/$(1)_cov/$(3) | $$(LOGS)/expected.txt
+	$$(call run_test,$(1)_coverage,rm -f $$@ && $$(BUILD)/$(1)_cov/$(3) +verilator+seed+$$(SEED) \
+		+verilator+rand+reset+2 +verilator+coverage+file+$$@ $(6))
 endef
 
 MODEL_DPI_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_trellis.c dv/model/vol_model_dpi.c
