@@ -17,17 +17,25 @@ FORMAT_SV := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tests/*.sv dv/unit/*/*.sv dv/for
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
-VERILATOR_TOP := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-O2 -j $(JOBS) -CFLAGS -O1
-# The unit benches also treat the random start values as edges. The top-level
-# testbench does not, because a rising clock edge at time 0 would run the
-# design's assertions on random state before its reset falls.
-VERILATOR_SIM := $(VERILATOR_TOP) --x-initial-edge
+VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-O2 -j $(JOBS)
+
+# The unit benches run for seconds, so their C++ is built without optimization
+# to shorten the build. They also treat the random start values as edges. The top-level testbench does not, because a rising clock edge at
+# time 0 would run the design's assertions on random state before its reset
+# falls.
+VERILATOR_SIM := $(VERILATOR_BUILD) -CFLAGS -O0 --x-initial-edge
+
+# The top-level testbench is built once, with coverage, at Verilator's default
+# C++ optimization, which leaves the code run once at start-up at -O0. Its
+# coverage tables form one function that gcc had not compiled at -O1 after
+# half an hour.
+VERILATOR_TOP := $(VERILATOR_BUILD) --coverage-line --coverage-user
 
 .PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
-	test-header test-model test-python test-units test-top test-mutants
+	test-header test-model test-python test-units test-top test-mutants seeds test-verilator-256
 
-all: lint test elab
+all: lint test elab formal coverage
 
 # Every tool that the checks call must be on the path
 check-tools:
@@ -96,16 +104,33 @@ synth-units:
 include dv/tests.mk
 include dv/coverage.mk
 
+# Name the top-level Verilator build first, so that it starts at once. It and
+# its runs are the longest chain of the test, and make would otherwise start
+# it after most of the other jobs.
 test:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-header test-model test-python test-units test-top \
-		test-mutants
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_VL)/tb test-header test-model test-python test-units \
+		test-top test-mutants
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
 
 # ---------------------------------------------------------------------------
-# Mutants: deliberate test bugs applied to copies, outside the per-landing tests
+# Long runs outside the per-landing checks
 # ---------------------------------------------------------------------------
+
+# Unit and top-level tests at more seeds, each seed with its own logs
+SEEDS ?= 2 3 4 5
+
+seeds:
+	@status=0; for seed in $(SEEDS); do \
+		echo "seeds: seed $$seed"; \
+		rm -rf $(BUILD)/seeds/$$seed && mkdir -p $(BUILD)/seeds/$$seed; \
+		echo $(UNIT_TESTS) $(TOP_TESTS) > $(BUILD)/seeds/$$seed/expected.txt; \
+		$(MAKE) --no-print-directory -k -j$(JOBS) LOGS=$(BUILD)/seeds/$$seed SEED=$$seed test-units test-top; \
+		$(PYTHON) scripts/summarize.py $(BUILD)/seeds/$$seed dv/known_failures.txt || status=1; \
+	done; exit $$status
+
+# Mutants: deliberate test bugs applied to copies, every row with its own test
 
 MUTANT_UNITS ?= csr seq dma ingest gram chol chbuf mf trellis sweep llr mon
 

@@ -4,11 +4,17 @@ MODEL_BUILD := $(BUILD)/model
 comma := ,
 UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf \
 	tb_whiten
-TOP_VL_TESTS := outer_points malformed_timing trellis_jobs trellis_shapes trellis_invariant linear whiten stress faults
-UNIT_TESTS := $(foreach t,$(UNIT_BENCHES),$(t)_sim $(t)_verilator) chol_accuracy
+TOP_VL_TESTS := outer_points malformed_timing trellis_jobs trellis_shapes trellis_invariant linear whiten stress faults \
+	dense
+
+# The lane-array benches at 256 lanes run in Verilator outside make test, because
+# the simulator runs them at that size and Verilator at 64 lanes
+VL_256_BENCHES := tb_lanes tb_trellis tb_select
+VL_BENCHES := $(filter-out $(VL_256_BENCHES),$(UNIT_BENCHES))
+UNIT_TESTS := $(UNIT_BENCHES:%=%_sim) $(VL_BENCHES:%=%_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_short_streams tb_outer_points tb_malformed_timing tb_trellis_jobs \
-	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults \
-	tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%)
+	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults tb_dense \
+	tb_recoveries_wide tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%)
 ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status
@@ -39,16 +45,40 @@ test-python: test-model
 		$(abspath $(MODEL_BUILD))/libvol_model.so && VOL_BUILD=$(abspath $(MODEL_BUILD)) \
 		$(PYTHON) dv/python/check_review.py)
 
-# Unit and top-level testbenches in the simulator and in Verilator
+# Build a Verilator model in its own folder, with the log beside it. Verilator
+# skips a build whose inputs are unchanged, so the model keeps its date and the
+# coverage data of its runs stays current. A failed build removes the model, so
+# that no test runs a stale one.
+#   $(call vl_build,MODEL,COMMAND)
+define vl_build
+	@echo "build: $(1)"
+	@mkdir -p $(dir $(1))
+	@MAKEFLAGS= $(2) > $(dir $(1))build.log 2>&1 || { rm -f $(1); tail -n 20 $(dir $(1))build.log; exit 1; }
+endef
+
+# Unit and top-level testbenches in the simulator and in Verilator, and a
+# second Verilator build with coverage for make coverage. The unit benches are
+# built twice because coverage changes the draws of their random generators,
+# and make test keeps the stimulus of the plain build.
 #   $(call bench,NAME,FILELIST,TOP,CSOURCES,OPTIONS,PLUSARGS)
 define bench
 t-$(1)-sim: $$(LOGS)/expected.txt
 	$$(call run_test,$(1)_sim,$$(call sim_run,$(2),$(4),$(3),$$(SEED),--timescale 1ns/1ps $(5) $(6)))
 
-t-$(1)-verilator: $$(LOGS)/expected.txt
-	$$(call run_test,$(1)_verilator,$$(VERILATOR_SIM) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model \
-		-f $(2) $(4) $(5) --top-module $(3) --Mdir $$(BUILD)/$(1)_vl -o $(3) \
-		&& $$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2 $(6))
+$$(BUILD)/$(1)_vl/$(3): FORCE
+	$$(call vl_build,$$@,$$(VERILATOR_SIM) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model -f $(2) $(4) $(5) \
+		--top-module $(3) --Mdir $$(BUILD)/$(1)_vl -o $(3))
+
+t-$(1)-verilator: $$(BUILD)/$(1)_vl/$(3) | $$(LOGS)/expected.txt
+	$$(call run_test,$(1)_verilator,$$(BUILD)/$(1)_vl/$(3) +verilator+seed+$$(SEED) +verilator+rand+reset+2 $(6))
+
+$$(BUILD)/$(1)_cov/$(3): FORCE
+	$$(call vl_build,$$@,$$(COV_VERILATOR) --timescale 1ns/1ps -CFLAGS -I$$(CURDIR)/dv/model -f $(2) $(4) $(5) \
+		--top-module $(3) --Mdir $$(BUILD)/$(1)_cov -o $(3))
+
+$$(LOGS)/$(1)_coverage.dat: $$(BUILD)/$(1)_cov/$(3) | $$(LOGS)/expected.txt
+	$$(call run_test,$(1)_coverage,rm -f $$@ && $$(BUILD)/$(1)_cov/$(3) +verilator+seed+$$(SEED) \
+		+verilator+rand+reset+2 +verilator+coverage+file+$$@ $(6))
 endef
 
 MODEL_DPI_C := dv/model/vol_fixed.c dv/model/vol_stages.c dv/model/vol_trellis.c dv/model/vol_model_dpi.c
@@ -71,7 +101,13 @@ $(eval $(call bench,tb_select64,dv/unit/select/tb_select.f,tb_select,,-GLayout=1
 t-chol-accuracy: t-tb_chol-verilator
 	$(call run_test,chol_accuracy,$(PYTHON) dv/unit/chol/check_factors.py $(CHOL_DUMP))
 
-test-units: $(foreach t,$(UNIT_BENCHES),t-$(t)-sim t-$(t)-verilator) t-chol-accuracy
+test-units: $(UNIT_BENCHES:%=t-%-sim) $(VL_BENCHES:%=t-%-verilator) t-chol-accuracy
+
+test-verilator-256:
+	@rm -rf $(BUILD)/logs_256 && mkdir -p $(BUILD)/logs_256
+	@echo $(VL_256_BENCHES:%=%_verilator) > $(BUILD)/logs_256/expected.txt
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) LOGS=$(BUILD)/logs_256 $(VL_256_BENCHES:%=t-%-verilator)
+	@$(PYTHON) scripts/summarize.py $(BUILD)/logs_256 dv/known_failures.txt
 
 # Top-level testbench: the default tests in the simulator and from a random
 # start state, throughput and the single directed tests on their own
@@ -110,34 +146,45 @@ $(eval $(call top_test,tb_faults,$$(SEED),+test=faults))
 $(eval $(call top_test,tb_dense,$$(SEED),+test=dense))
 $(eval $(call top_test,tb_recoveries_wide,$$(SEED),+test=recoveries_wide))
 
-# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test
-test-mutants: $(LOGS)/expected.txt
+# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test.
+# The runs of make test stand for the unmutated runs of the tests that the
+# table names, and a top-level test stops at its first failed check, which
+# already kills its mutant.
+MUTANT_TESTS := tb_top tb_dma tb_chol tb_lanes tb_trellis tb_linear tb_whiten
+
+test-mutants: $(LOGS)/expected.txt $(MUTANT_TESTS:%=t-%-sim)
 	$(call run_test,mutants,$(PYTHON) scripts/mutants.py --build $(abspath $(BUILD))/mutants run \
-		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt)
+		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt --baseline-logs $(abspath $(LOGS)) \
+		--stop-on 'FAIL ')
 
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
-# Top-level testbench in Verilator at 64 lanes, from a random start state. Its
-# model library is built in a folder of its own, so that this build never
+# Top-level testbench in Verilator at 64 lanes, from a random start state. It
+# is built once with coverage, and every run writes its data beside its log.
+# Its model library is built in a folder of its own, so that this build never
 # relinks the library that test-model is writing.
 TOP_VL := $(BUILD)/tb_top_vl
 TOP_VL_MODEL := $(BUILD)/tb_top_vl_model
-TOP_VL_RUN = $(TOP_VL)/tb +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1)
+TOP_VL_RUN = rm -f $(2) && $(TOP_VL)/tb +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1) +cover \
+	+verilator+coverage+file+$(2)
 
-t-tb_top-verilator-model:
+# Relink the testbench when the model library changes, because Verilator does
+# not track a library named on its command line.
+$(TOP_VL)/tb: FORCE
 	@$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(TOP_VL_MODEL)) lib > /dev/null
+	@if [ $(TOP_VL_MODEL)/libvol_model.a -nt $@ ]; then rm -f $@; fi
+	$(call vl_build,$@,$(VERILATOR_TOP) --timescale 1ns/1ps -f $(TOP_F) \
+		$(abspath $(TOP_VL_MODEL))/libvol_model.a -LDFLAGS -lm -GLayout=1 --top-module tb --Mdir $(TOP_VL) -o tb)
 
-t-tb_top-verilator: $(LOGS)/expected.txt t-tb_top-verilator-model
-	$(call run_test,tb_top_verilator,$(VERILATOR_TOP) --timescale 1ns/1ps -f $(TOP_F) \
-		$(abspath $(TOP_VL_MODEL))/libvol_model.a -LDFLAGS -lm -GLayout=1 --top-module tb --Mdir $(TOP_VL) -o tb \
-		&& $(call TOP_VL_RUN,$(SEED)))
+t-tb_top-verilator $(LOGS)/tb_top_verilator.dat: $(TOP_VL)/tb | $(LOGS)/expected.txt
+	$(call run_test,tb_top_verilator,$(call TOP_VL_RUN,$(SEED),$(LOGS)/tb_top_verilator.dat))
 
 # One directed top-level test in the Verilator build above
 #   $(call top_test_verilator,NAME,SEED,PLUSARGS)
 define top_test_verilator
-t-tb_top-verilator-$(subst _,-,$(1)): t-tb_top-verilator
-	$$(call run_test,tb_top_verilator_$(1),$$(call TOP_VL_RUN,$(2)) $(3))
+t-tb_top-verilator-$(subst _,-,$(1)) $$(LOGS)/tb_top_verilator_$(1).dat: $$(TOP_VL)/tb | $$(LOGS)/expected.txt
+	$$(call run_test,tb_top_verilator_$(1),$$(call TOP_VL_RUN,$(2),$$(LOGS)/tb_top_verilator_$(1).dat) $(3))
 endef
 
 $(eval $(call top_test_verilator,outer_points,3,+test=outer_points))
@@ -153,7 +200,7 @@ $(eval $(call top_test_verilator,dense,$$(SEED),+test=dense))
 
 test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-short-streams t-tb-outer-points t-tb-malformed-timing \
 	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \
-	t-tb-whiten t-tb-stress t-tb-faults t-tb_top-verilator \
+	t-tb-whiten t-tb-stress t-tb-faults t-tb-dense t-tb-recoveries-wide t-tb_top-verilator \
 	$(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
 
 # The top-level testbench in Verilator alone
@@ -161,5 +208,6 @@ test-verilator-top:
 	@rm -rf $(LOGS)
 	@mkdir -p $(LOGS)
 	@echo tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%) > $(LOGS)/expected.txt
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) t-tb_top-verilator \
+		$(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
 	@$(PYTHON) scripts/summarize.py $(LOGS) dv/known_failures.txt
