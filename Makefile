@@ -134,7 +134,10 @@ formal-%:
 	sby -f -d $(FORMAL)/$* dv/formal/$*.sby
 
 # Copy a file as gold, apply a mutant's sed script for gate, and run the mutant's eqy proof.
-# An unchanged copy stops the run, because gold against gold proves nothing.
+# An unchanged copy stops the run, because gold against gold proves nothing, and
+# only a PASS file from eqy counts as a proof.
+MUTANT_EQY_JOBS := 2
+
 define mutant_eqy
 	@echo "mutants: equivalence of $(1)"
 	@rm -rf $(BUILD)/eqy_$(1) && mkdir -p $(BUILD)/eqy_$(1)
@@ -142,7 +145,9 @@ define mutant_eqy
 	sed $(3) $(2) > $(BUILD)/eqy_$(1)/gate.sv
 	@if cmp -s $(BUILD)/eqy_$(1)/gold.sv $(BUILD)/eqy_$(1)/gate.sv; then \
 		echo "mutants: the line of $(1) is not in $(2)"; exit 1; fi
-	cd $(BUILD)/eqy_$(1) && eqy -f -j $(JOBS) ../../dv/mutants/$(1).eqy
+	cd $(BUILD)/eqy_$(1) && eqy -f -j $(MUTANT_EQY_JOBS) ../../dv/mutants/$(1).eqy
+	@test -f $(BUILD)/eqy_$(1)/$(1)/PASS || { echo "mutants: $(1) not proved"; exit 1; }
+	@echo "mutants: $(1) proved in $$(wc -l < $(BUILD)/eqy_$(1)/$(1)/partition.list) partitions"
 endef
 
 # Sed scripts of the proved mutants, kept apart because make counts the brackets of a call
