@@ -153,10 +153,12 @@ endef
 # Sed scripts of the proved mutants, kept apart because make counts the brackets of a call
 M29_SED := 's/rounded > PivProdW/rounded >= PivProdW/'
 M04_SED := 's/survivors = (paths < PathW/survivors = (paths <= PathW/'
+M34_SED := 's/return (second < first) ? second : first;/return (second <= first) ? second : first;/'
 
 mutants-equivalence:
 	$(call mutant_eqy,m29,rtl/vol_chol_post.sv,$(M29_SED))
 	$(call mutant_eqy,m04,rtl/vol_seq.sv,$(M04_SED))
+	$(call mutant_eqy,m34,rtl/vol_trellis_last.sv,$(M34_SED))
 
 clean:
 	rm -rf $(BUILD)
