@@ -162,7 +162,10 @@ formal-%:
 	sby -f -d $(FORMAL)/$* dv/formal/$*.sby
 
 # Copy a file as gold, apply a mutant's sed script for gate, and run the mutant's eqy proof.
-# An unchanged copy stops the run, because gold against gold proves nothing.
+# An unchanged copy stops the run, because gold against gold proves nothing, and
+# only a PASS file from eqy counts as a proof.
+MUTANT_EQY_JOBS := 2
+
 define mutant_eqy
 	@echo "mutants: equivalence of $(1)"
 	@rm -rf $(BUILD)/eqy_$(1) && mkdir -p $(BUILD)/eqy_$(1)
@@ -170,16 +173,20 @@ define mutant_eqy
 	sed $(3) $(2) > $(BUILD)/eqy_$(1)/gate.sv
 	@if cmp -s $(BUILD)/eqy_$(1)/gold.sv $(BUILD)/eqy_$(1)/gate.sv; then \
 		echo "mutants: the line of $(1) is not in $(2)"; exit 1; fi
-	cd $(BUILD)/eqy_$(1) && eqy -f -j $(JOBS) ../../dv/mutants/$(1).eqy
+	cd $(BUILD)/eqy_$(1) && eqy -f -j $(MUTANT_EQY_JOBS) ../../dv/mutants/$(1).eqy
+	@test -f $(BUILD)/eqy_$(1)/$(1)/PASS || { echo "mutants: $(1) not proved"; exit 1; }
+	@echo "mutants: $(1) proved in $$(wc -l < $(BUILD)/eqy_$(1)/$(1)/partition.list) partitions"
 endef
 
 # Sed scripts of the proved mutants, kept apart because make counts the brackets of a call
 M29_SED := 's/rounded > PivProdW/rounded >= PivProdW/'
 M04_SED := 's/survivors = (paths < PathW/survivors = (paths <= PathW/'
+M34_SED := 's/return (second < first) ? second : first;/return (second <= first) ? second : first;/'
 
 mutants-equivalence:
 	$(call mutant_eqy,m29,rtl/vol_chol_post.sv,$(M29_SED))
 	$(call mutant_eqy,m04,rtl/vol_seq.sv,$(M04_SED))
+	$(call mutant_eqy,m34,rtl/vol_trellis_last.sv,$(M34_SED))
 
 clean:
 	rm -rf $(BUILD)
