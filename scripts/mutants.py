@@ -387,6 +387,23 @@ def shuf(path, count, seed):
     return result.stdout.split()
 
 
+def changed_lines(root, revision):
+    """Return the RTL lines added or changed since a revision, by file."""
+    result = subprocess.run(["git", "-C", str(root), "diff", "-U0", revision, "--", "rtl"],
+                            capture_output=True, text=True, check=True)
+    changed = {}
+    path = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            start = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            changed.setdefault(path, set()).update(range(start, start + count))
+    return changed
+
+
 def draw(args):
     root = args.root
     table = pathlib.Path(args.table)
@@ -401,6 +418,9 @@ def draw(args):
             if (c["file"], c["line"]) not in taken and (c["file"], c["old"]) not in taken]
     if args.files:
         pool = [c for c in pool if c["file"] in set(args.files)]
+    if args.since:
+        changed = changed_lines(root, args.since)
+        pool = [c for c in pool if c["line"] in changed.get(c["file"], set())]
     by_key = {f"{c['file']}:{c['line']}": c for c in pool}
     groups = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     print(f"draw: {len(pool)} candidate lines in "
@@ -760,6 +780,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--files", nargs="*", default=[],
                              help="draw only from these RTL files (default every unit)")
+    draw_parser.add_argument("--since", default=None,
+                             help="draw only from RTL lines added or changed since this revision")
 
     run_parser = commands.add_parser("run", help="run mutants against their tests")
     run_parser.add_argument("--units", nargs="*", default=[])
