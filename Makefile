@@ -117,21 +117,30 @@ mutants:
 FORMAL := $(BUILD)/formal
 FORMAL_PROOFS := gram_bound dma_fifo_order mf_fifo_order dma_rd_order seq_end_order chbuf_owner \
 	dma_wr_bmc14 llr_pack_bmc4
-FORMAL_WHAT_gram_bound := Gram sum bound of vol_gram_prep, unbounded (k-induction)
-FORMAL_WHAT_dma_fifo_order := order, loss and duplication in vol_dma_fifo at depth 4, unbounded (k-induction)
+FORMAL_WHAT_gram_bound := Gram sum bound of vol_gram_prep, unbounded (k-induction, depth 3)
+FORMAL_WHAT_dma_fifo_order := order, loss and duplication in vol_dma_fifo at depth 4, unbounded (k-induction, depth 8)
 FORMAL_WHAT_mf_fifo_order := order, loss and duplication in vol_mf_fifo at depth 4, unbounded (pdr)
-FORMAL_WHAT_dma_rd_order := read order, outstanding limit and arbitration of vol_dma_rd, unbounded (k-induction)
-FORMAL_WHAT_seq_end_order := in-order job end and status write order of vol_seq_end, unbounded (k-induction)
-FORMAL_WHAT_chbuf_owner := entry ownership of vol_chbuf with four estimates a group, unbounded (k-induction)
+FORMAL_WHAT_dma_rd_order := read order, outstanding limit and arbitration of vol_dma_rd, unbounded (k-induction, depth 4)
+FORMAL_WHAT_seq_end_order := in-order job end and status write order of vol_seq_end, unbounded (k-induction, depth 3)
+FORMAL_WHAT_chbuf_owner := entry ownership of vol_chbuf with four estimates a group, unbounded (k-induction, depth 6)
 FORMAL_WHAT_dma_wr_bmc14 := burst, beat and status write order of vol_dma_wr, bounded at depth 14
 FORMAL_WHAT_llr_pack_bmc4 := byte order of vol_llr_pack, bounded at depth 4
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
+# Pass a proof only on PASS. The run leaves a file named after its result in its
+# folder, and an induction that neither closes nor fails ends as UNKNOWN with a
+# nonzero exit, as does a TIMEOUT from the file's own limit.
 formal-%:
 	@mkdir -p $(FORMAL)
 	@echo "formal: $(FORMAL_WHAT_$*)"
-	sby -f -d $(FORMAL)/$* dv/formal/$*.sby
+	@sby -f -d $(FORMAL)/$* dv/formal/$*.sby; status=$$?; \
+	result=$$(cd $(FORMAL)/$* 2>/dev/null && ls PASS FAIL UNKNOWN TIMEOUT ERROR CANCELLED 2>/dev/null | head -n 1); \
+	if [ $$status -eq 0 ] && [ "$$result" = PASS ]; then \
+		echo "formal: $* PASS"; \
+	else \
+		echo "formal: $* ended with $${result:-no result} (exit $$status)"; exit 1; \
+	fi
 
 # Copy a file as gold, apply a mutant's sed script for gate, and run the mutant's eqy proof.
 # An unchanged copy stops the run, because gold against gold proves nothing.

@@ -4,6 +4,7 @@
 [options]
 mode prove
 depth 8
+timeout 1800
 
 [engines]
 smtbmc z3

@@ -5,6 +5,7 @@
 [options]
 mode prove
 depth 4
+timeout 1800
 
 [engines]
 smtbmc yices

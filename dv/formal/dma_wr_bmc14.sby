@@ -4,6 +4,7 @@
 [options]
 mode bmc
 depth 14
+timeout 1800
 
 [engines]
 abc bmc3

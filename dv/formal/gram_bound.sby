@@ -4,6 +4,7 @@
 [options]
 mode prove
 depth 3
+timeout 3600
 
 [engines]
 smtbmc z3

@@ -4,6 +4,7 @@
 [options]
 mode bmc
 depth 4
+timeout 1800
 
 [engines]
 smtbmc yices

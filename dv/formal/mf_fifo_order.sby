@@ -3,6 +3,7 @@
 
 [options]
 mode prove
+timeout 1800
 
 [engines]
 abc pdr

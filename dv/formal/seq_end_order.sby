@@ -4,6 +4,7 @@
 [options]
 mode prove
 depth 3
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
