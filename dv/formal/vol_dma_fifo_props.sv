@@ -49,8 +49,10 @@ module vol_dma_fifo_props #(
   assume_pop_has_entry :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || !empty_o);
 `else
+  // Every user of the FIFO in this design pushes only into a free entry, even when it pops in
+  // the same cycle, so a full FIFO never takes a push
   assert_push_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_i || !full_o || pop_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_i || !full_o);
   assert_pop_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || !empty_o);
 `endif
@@ -83,28 +85,23 @@ module vol_dma_fifo_props #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_match)
   else $error("vol_dma_fifo_props: storage differs from the reference");
 
-  // See the FIFO fill and drain at once
+  // See the FIFO fill and drain at once, which only the FIFO proof allows
+`ifdef VOL_FORMAL_FIFO
   cover_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) full_o && push_i && pop_i);
+`endif
 
 `ifndef VOL_FORMAL
   // Report how often the checks fired
   int unsigned heads_checked = 0;
-  int unsigned full_turns = 0;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && pop_i) begin
       heads_checked <= heads_checked + 1;
     end
-    if (rst_ni && full_o && push_i && pop_i) begin
-      full_turns <= full_turns + 1;
-    end
   end
 
-  final
-    $display(
-        "%m: %0d heads checked, %0d pushes into a full FIFO with a pop", heads_checked, full_turns
-    );
+  final $display("%m: %0d heads checked", heads_checked);
 `endif
 
 endmodule
