@@ -1,0 +1,20 @@
+# Strobes, chunk ends and byte counts of the LLR packer, by induction. Run
+# from the repository root.
+
+[options]
+mode prove
+depth 2
+timeout 1800
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D VOL_FORMAL -D VOL_FORMAL_CONTROL vol_pkg.sv vol_llr_pack.sv vol_llr_pack_props.sv vol_llr_pack_harness.sv --top vol_llr_pack_harness
+prep -top vol_llr_pack_harness
+
+[files]
+rtl/vol_pkg.sv
+rtl/vol_llr_pack.sv
+dv/formal/vol_llr_pack_props.sv
+dv/formal/vol_llr_pack_harness.sv
