@@ -116,7 +116,7 @@ mutants:
 # side by side.
 FORMAL := $(BUILD)/formal
 FORMAL_PROOFS := gram_bound dma_fifo_order dma_fifo_cover mf_fifo_order dma_rd_order seq_end_order \
-	chbuf_owner llr_pack_order llr_pack_bytes_bmc4 dma_wr_bmc14
+	chbuf_owner trellis_ctx_order trellis_ctx_cover llr_pack_order llr_pack_bytes_bmc4 dma_wr_bmc14
 FORMAL_WHAT_gram_bound := Gram sum bound of vol_gram_prep, unbounded (k-induction, depth 3)
 FORMAL_WHAT_dma_fifo_order := order, loss and duplication in vol_dma_fifo at depth 4, unbounded (k-induction, depth 8)
 FORMAL_WHAT_dma_fifo_cover := push into the full vol_dma_fifo with a pop, cover (depth 8)
@@ -124,6 +124,8 @@ FORMAL_WHAT_mf_fifo_order := order, loss and duplication in vol_mf_fifo at depth
 FORMAL_WHAT_dma_rd_order := read order, outstanding limit and arbitration of vol_dma_rd, unbounded (k-induction, depth 4)
 FORMAL_WHAT_seq_end_order := in-order job end and status write order of vol_seq_end, unbounded (k-induction, depth 3)
 FORMAL_WHAT_chbuf_owner := entry ownership of vol_chbuf with four estimates a group, unbounded (k-induction, depth 6)
+FORMAL_WHAT_trellis_ctx_order := RE contexts of vol_trellis_drive at 64 lanes, unbounded (k-induction, depth 6)
+FORMAL_WHAT_trellis_ctx_cover := final step of a second RE after a release in vol_trellis_drive, cover (depth 20)
 FORMAL_WHAT_llr_pack_order := strobes, chunk ends and byte counts of vol_llr_pack, unbounded (k-induction, depth 2)
 FORMAL_WHAT_llr_pack_bytes_bmc4 := byte order of vol_llr_pack, bounded at depth 4
 FORMAL_WHAT_dma_wr_bmc14 := burst, beat and status write order of vol_dma_wr, bounded at depth 14

@@ -9,4 +9,5 @@ dv/formal/vol_seq_end_props.sv
 dv/formal/vol_chbuf_props.sv
 dv/formal/vol_mf_fifo_props.sv
 dv/formal/vol_llr_pack_props.sv
+dv/formal/vol_trellis_drive_props.sv
 dv/tb/vol_tb_cover.sv
