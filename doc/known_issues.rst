@@ -19,15 +19,16 @@ Features not built
        yet. It took 19 minutes on eight shared cores, most of it the
        top-level build with coverage, and it fails on cover points that no
        test reaches (see Failing tests).
-   * - Proofs not written or only bounded
-     - The trellis RE contexts (one RE per context, final passes in order)
-       have no proof. The write path (``dma_wr_bmc14``) is proved to a depth
-       of 14 cycles only, because its properties have no inductive set, and
-       the LLR packer (``llr_pack_bmc4``) to a depth of 4, because no solver
-       passed depth 5 in several minutes, so its byte order rests mainly on
-       the simulation of the same bind module. In the top-level runs the
-       covers of a push into a full DMA FIFO with a pop, and of a pop from a
-       full matched-filter FIFO, never fire.
+   * - Proofs only bounded
+     - The write path (``dma_wr_bmc14``) is proved to a depth of 14 cycles
+       only, because its properties have no inductive set, and a full
+       16-beat burst and the error window after it need far more cycles than
+       a bounded run can reach. The byte order of the LLR packer
+       (``llr_pack_bytes_bmc4``) is proved to a depth of 4, because its
+       induction step did not finish, so it rests mainly on the simulation of
+       the same bind module. The packer's strobes, chunk ends and byte counts
+       are proved unbounded. In the top-level runs the cover of a pop from a
+       full matched-filter FIFO never fires.
    * - Layout
      - The ``pnr`` make target does not exist, so the routed layout and its
        equivalence check have not been run.
