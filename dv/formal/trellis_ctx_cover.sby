@@ -11,7 +11,7 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D VOL_FORMAL --blackboxed-module vol_ram_1r1w vol_pkg.sv vol_trellis_pkg.sv vol_ram_1r1w.sv vol_trellis_thr.sv vol_trellis_drive.sv vol_trellis_drive_props.sv vol_trellis_drive_harness.sv --top vol_trellis_drive_harness
+read_slang -D SYNTHESIS -D VOL_FORMAL --blackboxed-module vol_ram_1r1w vol_pkg.sv vol_trellis_pkg.sv vol_ram_1r1w.sv vol_trellis_drive.sv vol_trellis_drive_props.sv vol_trellis_drive_harness.sv --top vol_trellis_drive_harness
 cutpoint -blackbox
 prep -top vol_trellis_drive_harness
 
@@ -19,7 +19,6 @@ prep -top vol_trellis_drive_harness
 rtl/vol_pkg.sv
 rtl/vol_trellis_pkg.sv
 rtl/vol_ram_1r1w.sv
-rtl/vol_trellis_thr.sv
 rtl/vol_trellis_drive.sv
 dv/formal/vol_trellis_drive_props.sv
 dv/formal/vol_trellis_drive_harness.sv

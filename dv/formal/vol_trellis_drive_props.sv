@@ -14,6 +14,11 @@ module vol_trellis_drive_props
     input vol_mode_e re_mode,
     input logic [4:0] re_u,
     input logic [4:0] re_p,
+    input logic [TabSlotW-1:0] re_slot,
+    input logic tab_valid_i,
+    input logic [TabSlotW-1:0] tab_slot,
+    input logic [TabIndexW-1:0] tab_index,
+    input logic tab_cost_valid,
     input logic pass_valid_o,
     input logic [TrCtxW-1:0] meta_ctx,
     input logic [TrStepW-1:0] meta_step,
@@ -27,11 +32,10 @@ module vol_trellis_drive_props
     input logic [2:0] set_nt,
     input logic release_i,
     input logic [TrContexts-1:0] ctx_valid_q,
-    input logic [TrContexts-1:0] ctx_head_ok_q,
-    input logic intake_q,
-    input logic [TrCtxW-1:0] intake_ctx_q,
-    input logic [TrPairW-1:0] intake_pair_q,
-    input logic [2:0] hold_nt,
+    input logic [TrContexts-1:0] ctx_info_ok_q,
+    input logic shape_q,
+    input logic [TrCtxW-1:0] shape_ctx_q,
+    input logic [2:0] shape_nt,
     input logic [TrContexts-1:0][InfoW-1:0] ctx_info_q,
     input logic [TrContexts-1:0][TrSteps-1:0] ready_q,
     input logic [TrContexts-1:0][TrSteps-1:0] issued_q,
@@ -96,6 +100,42 @@ module vol_trellis_drive_props
       nt_q[ref_head_q] <= re_nt;
     end
   end
+
+  // Record the table lines and cost layers written into each context
+  logic [TrContexts-1:0][7:0] lines_q;
+  logic [TrContexts-1:0][MaxLayers-1:0] costs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_q <= '0;
+      costs_q <= '0;
+    end else begin
+      if (tab_valid_i) begin
+        lines_q[TrCtxW'(tab_slot)][tab_index] <= 1'b1;
+        if (tab_cost_valid) begin
+          costs_q[TrCtxW'(tab_slot)][LayerW'(tab_index)] <= 1'b1;
+        end
+      end
+      if (start) begin
+        lines_q[ref_head_q] <= '0;
+        costs_q[ref_head_q] <= '0;
+      end
+    end
+  end
+
+  function automatic logic [7:0] line_mask(logic [2:0] nt);
+    return 8'((1 << ((32'(step_count(nt)) + 1) / 2)) - 1);
+  endfunction
+
+  function automatic logic [MaxLayers-1:0] layer_mask(logic [2:0] nt);
+    return MaxLayers'((1 << nt) - 1);
+  endfunction
+
+  logic [7:0] record_lines;
+  logic [MaxLayers-1:0] record_costs;
+
+  assign record_lines = line_mask(re_nt);
+  assign record_costs = layer_mask(re_nt);
 
   // Delay every issue by the drive pipeline, and remember the last one
   logic [IssueDelay-1:0] issue_valid_q;
@@ -278,6 +318,20 @@ module vol_trellis_drive_props
                    (done_q[ref_tail_q] & release_lasts) == release_lasts));
 `endif
 
+  // Check that table lines go only into free contexts
+  assert_line_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tab_valid_i || (32'(tab_slot) < TrContexts && !live_q[TrCtxW'(tab_slot)] &&
+                   (!tab_cost_valid || 32'(tab_index) < MaxLayers)))
+  else $error("vol_trellis_drive_props: table line into a live context");
+
+  // Check that an RE starts in the context of its lines, with every line and cost layer there
+  assert_record_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !start || (32'(re_slot) == 32'(ref_head_q) &&
+                   lines_q[ref_head_q] == record_lines && costs_q[ref_head_q] == record_costs))
+  else $error("vol_trellis_drive_props: RE started without the lines of its context");
+
   // Check that a context holds one RE from its start to its release
   assert_context_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -378,13 +432,13 @@ module vol_trellis_drive_props
             issued_q[c] == (left_q[c] | in_flight[c]) && (left_q[c] & in_flight[c]) == '0 &&
             ready_q[c] == ready_from(shape, set_q[c]) && (issued_q[c] & ~ready_q[c]) == '0 &&
             (issued_q[c] & ~shape.exists) == '0 && (set_q[c] & ~done_q[c]) == '0 &&
-            (done_q[c] & ~left_q[c]) == '0 && (set_q[c] & shape.lasts) == '0;
-        if (intake_q && TrCtxW'(c) == intake_ctx_q) begin
-          step_match[c] &= !ctx_head_ok_q[c] && issued_q[c] == '0 && hold_nt == nt_q[c] &&
-              intake_ctx_q + 1'b1 == ref_head_q && {intake_pair_q, 1'b0} < step_count(hold_nt) &&
-              (intake_pair_q == '0 || ctx_info_q[c][InfoW-1-:3] == nt_q[c]);
+            (done_q[c] & ~left_q[c]) == '0 && (set_q[c] & shape.lasts) == '0 && lines_q[c] == '0 &&
+            costs_q[c] == '0;
+        if (shape_q && TrCtxW'(c) == shape_ctx_q) begin
+          step_match[c] &= !ctx_info_ok_q[c] && issued_q[c] == '0 && shape_nt == nt_q[c] &&
+              shape_ctx_q + 1'b1 == ref_head_q;
         end else begin
-          step_match[c] &= ctx_head_ok_q[c] && ctx_info_q[c][InfoW-1-:3] == nt_q[c];
+          step_match[c] &= ctx_info_ok_q[c] && ctx_info_q[c][InfoW-1-:3] == nt_q[c];
         end
         finals_left = '0;
         for (int s = 0; s < TrSteps; s++) begin
@@ -406,7 +460,7 @@ module vol_trellis_drive_props
     shape_t a_shape;
     take_shape  = shape_at(nt_q[take_ctx]);
     a_shape     = shape_at(nt_q[a_ctx]);
-    stage_match = !intake_q || live_q[intake_ctx_q];
+    stage_match = !shape_q || live_q[shape_ctx_q];
     for (int i = 0; i < IssueDelay; i++) begin
       if (issue_valid_q[i]) begin
         stage_match &= live_q[issue_ctx_q[i]] &&
@@ -414,7 +468,7 @@ module vol_trellis_drive_props
       end
     end
     if (cand_valid_q) begin
-      stage_match &= live_q[take_ctx] && step_exists(take_shape, take_step) && ctx_head_ok_q[
+      stage_match &= live_q[take_ctx] && step_exists(take_shape, take_step) && ctx_info_ok_q[
           take_ctx] && ready_q[take_ctx][take_step] && !issued_q[take_ctx][take_step] &&
           cand_last == take_shape.lasts[take_step] && (!cand_last || take_ctx == last_ptr_q);
     end
@@ -446,8 +500,12 @@ module vol_trellis_drive_props
   // Report how often the checks fired
   int unsigned steps_checked = 0;
   int unsigned finals_checked = 0;
+  int unsigned records_checked = 0;
 
   always_ff @(posedge clk_i) begin
+    if (rst_ni && start) begin
+      records_checked <= records_checked + 1;
+    end
     if (rst_ni && pass_start) begin
       steps_checked <= steps_checked + 1;
     end
@@ -456,7 +514,13 @@ module vol_trellis_drive_props
     end
   end
 
-  final $display("%m: %0d steps and %0d final steps checked", steps_checked, finals_checked);
+  final
+    $display(
+        "%m: %0d records, %0d steps and %0d final steps checked",
+        records_checked,
+        steps_checked,
+        finals_checked
+    );
 `endif
 
 endmodule
@@ -464,52 +528,56 @@ endmodule
 bind vol_trellis_drive vol_trellis_drive_props #(
     .InfoW($bits(ctx_info_q[0]))
 ) u_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .re_valid_i   (re_valid_i),
-    .re_ready_o   (re_ready_o),
-    .re_nt        (re_i.sol.re.tok.job.nt),
-    .re_mode      (re_i.sol.re.tok.job.mode),
-    .re_u         (re_i.sol.re.tok.job.u),
-    .re_p         (re_i.sol.re.tok.job.p),
-    .pass_valid_o (pass_valid_o),
-    .meta_ctx     (meta_o.ctx),
-    .meta_step    (meta_o.step),
-    .meta_nt      (meta_o.nt),
-    .last_depth_o (last_depth_o),
-    .pass_first   (sel_head_o.first),
-    .pass_last    (sel_head_o.last),
-    .set_valid_i  (set_valid_i),
-    .set_ctx      (set_meta_i.ctx),
-    .set_step     (set_meta_i.step),
-    .set_nt       (set_meta_i.nt),
-    .release_i    (release_i),
-    .ctx_valid_q  (ctx_valid_q),
-    .ctx_head_ok_q(ctx_head_ok_q),
-    .intake_q     (intake_q),
-    .intake_ctx_q (intake_ctx_q),
-    .intake_pair_q(intake_pair_q),
-    .hold_nt      (hold_q.nt),
-    .ctx_info_q   (ctx_info_q),
-    .ready_q      (ready_q),
-    .issued_q     (issued_q),
-    .head_q       (head_q),
-    .tail_q       (tail_q),
-    .count_q      (count_q),
-    .last_ptr_q   (last_ptr_q),
-    .last_count_q (last_count_q),
-    .take         (take),
-    .cand_valid_q (cand_valid_q),
-    .cand_last    (cand_q.last),
-    .take_ctx     (cand_q.ctx),
-    .take_step    (cand_q.step),
-    .a_valid_q    (a_valid_q),
-    .a_ctx        (a_q.meta.ctx),
-    .a_step       (a_q.meta.step),
-    .a_first      (a_q.first),
-    .a_final      (a_q.info.last),
-    .a_nt         (a_q.meta.nt),
-    .a_last       (a_q.last),
-    .a_pass       (a_q.pass),
-    .a_pass_last_q(a_pass_last_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .re_valid_i    (re_valid_i),
+    .re_ready_o    (re_ready_o),
+    .re_nt         (re_i.re.tok.job.nt),
+    .re_mode       (re_i.re.tok.job.mode),
+    .re_u          (re_i.re.tok.job.u),
+    .re_p          (re_i.re.tok.job.p),
+    .re_slot       (re_i.slot),
+    .tab_valid_i   (tab_valid_i),
+    .tab_slot      (tab_i.slot),
+    .tab_index     (tab_i.index),
+    .tab_cost_valid(tab_i.cost_valid),
+    .pass_valid_o  (pass_valid_o),
+    .meta_ctx      (meta_o.ctx),
+    .meta_step     (meta_o.step),
+    .meta_nt       (meta_o.nt),
+    .last_depth_o  (last_depth_o),
+    .pass_first    (sel_head_o.first),
+    .pass_last     (sel_head_o.last),
+    .set_valid_i   (set_valid_i),
+    .set_ctx       (set_meta_i.ctx),
+    .set_step      (set_meta_i.step),
+    .set_nt        (set_meta_i.nt),
+    .release_i     (release_i),
+    .ctx_valid_q   (ctx_valid_q),
+    .ctx_info_ok_q (ctx_info_ok_q),
+    .shape_q       (shape_q),
+    .shape_ctx_q   (shape_ctx_q),
+    .shape_nt      (shape_job_q.nt),
+    .ctx_info_q    (ctx_info_q),
+    .ready_q       (ready_q),
+    .issued_q      (issued_q),
+    .head_q        (head_q),
+    .tail_q        (tail_q),
+    .count_q       (count_q),
+    .last_ptr_q    (last_ptr_q),
+    .last_count_q  (last_count_q),
+    .take          (take),
+    .cand_valid_q  (cand_valid_q),
+    .cand_last     (cand_q.last),
+    .take_ctx      (cand_q.ctx),
+    .take_step     (cand_q.step),
+    .a_valid_q     (a_valid_q),
+    .a_ctx         (a_q.meta.ctx),
+    .a_step        (a_q.meta.step),
+    .a_first       (a_q.first),
+    .a_final       (a_q.info.last),
+    .a_nt          (a_q.meta.nt),
+    .a_last        (a_q.last),
+    .a_pass        (a_q.pass),
+    .a_pass_last_q (a_pass_last_q)
 );
