@@ -49,10 +49,10 @@ module vol_dma_fifo_props #(
   assume_pop_has_entry :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || !empty_o);
 `else
-  // Every user of the FIFO in this design pushes only into a free entry, even when it pops in
-  // the same cycle, so a full FIFO never takes a push
+  // A full FIFO takes a push only together with a pop. Only the head FIFO of the write path
+  // does that, so the other users keep the stricter rule in their own push conditions.
   assert_push_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_i || !full_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_i || !full_o || pop_i);
   assert_pop_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || !empty_o);
 `endif
