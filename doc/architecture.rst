@@ -513,8 +513,10 @@ path, and only the data that it produced itself.
      - Header, erase flags, substitution results and threshold part per ordering, linear estimate and weight
 
 The side FIFO of ``vol_mf`` holds the header and the erase flags of each RE.
-The factors and ``mcq2`` that substitution needs are held only while the
-orderings of that RE are issued.
+The factors and ``mcq2`` of an RE wait in a hold buffer of two REs and leave
+it once the last ordering of the RE is issued. The factor entries that later
+substitution steps need are written into the factor stores at issue (see
+Substitution).
 
 Prep and detect time per shape
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1092,6 +1094,33 @@ is::
 
     u  = sat(rnd(c_2 * im_2, 16 + ie_2), 26)        per part
     z0 = sat(rnd(u * kappa, 11), 26)                per part
+
+``vol_mf`` issues one ordering per cycle into eight steps of four stages, the
+targets from the last depth up and then the estimates from depth 1 down. A
+step registers only what later steps and the threshold part read. The target
+steps carry their factor entries from issue, and the estimate steps and the
+threshold part read theirs from two stores (``vol_ram_1r1w``) that every
+substituted ordering writes at issue under a tag of its own.
+
+.. list-table:: Factor stores of ``vol_mf``
+   :header-rows: 1
+
+   * - Store
+     - Words
+     - Contents
+     - Read
+   * - ``u_row_store``
+     - 32
+     - Off-diagonal entries ``l``
+     - 20 cycles after the write, for the depth-2 estimate and the steps after it
+   * - ``u_thr_store``
+     - 64
+     - Off-diagonal and diagonal entries
+     - 33 cycles after the write, for the threshold part
+
+Both reads are issued a cycle before the stage that uses the entries. The tag
+counts the substituted orderings, so a word is overwritten no earlier than
+32 or 64 cycles after its write, which is after its read.
 
 Cost tables
 -----------

@@ -50,6 +50,13 @@ module vol_mf
   // its three stages end at the join
   localparam int unsigned XtStart = QuadStages - 4;
 
+  // Factor stores
+  localparam int unsigned RowStoreDepth = 32;
+  localparam int unsigned ThrStoreDepth = 64;
+  localparam int unsigned StoreTagW = $clog2(ThrStoreDepth);
+  localparam int unsigned RowAddrW = $clog2(RowStoreDepth);
+  localparam int unsigned RowStep = MaxLayers + 1;
+
   // Per-ordering working set, indexed by virtual depth (the last depth is always index 3)
   typedef struct packed {
     logic last;
@@ -58,9 +65,9 @@ module vol_mf
     logic [2:0] nt;
     vol_mod_e modulation;
     logic dfe_en;
+    logic [StoreTagW-1:0] tag;
     logic [MaxLayers-1:0][1:0][BW-1:0] b;
     logic [OffW-1:0][1:0][LW-1:0] l;
-    logic [MaxLayers-1:0][LW-1:0] ld;
     logic [MaxLayers-1:0][IsqW-1:0] im;
     logic [MaxLayers-1:0][IsqExpW-1:0] ie;
     logic [KappaW-1:0] kappa;
@@ -266,6 +273,10 @@ module vol_mf
   logic slot_free;
   logic deliver;
   work_t issue_work;
+  logic [MaxLayers-1:0][LW-1:0] issue_ld;
+  logic [StoreTagW-1:0] tag_q;
+  work_t step_work[Steps+1];
+  logic step_valid[Steps+1];
 
   // A linear RE takes one cycle per layer for its gains but substitutes with
   // the first ordering only
@@ -304,6 +315,7 @@ module vol_mf
     int unsigned nt;
     int unsigned shift;
     issue_work = '0;
+    issue_ld = '0;
     nt = int'(head.re.tok.job.nt);
     if (nt < 1 || nt > MaxLayers) begin
       nt = 1;
@@ -315,13 +327,14 @@ module vol_mf
     issue_work.nt = 3'(nt);
     issue_work.modulation = head.re.tok.job.modulation;
     issue_work.dfe_en = (head.re.tok.job.mode == ModeExact) && (nt == 2);
+    issue_work.tag = tag_q;
     issue_work.kappa = head_factors.fac[order_q].kappa;
     for (int unsigned d = 0; d < MaxLayers; d++) begin
       if (d < nt) begin
-        issue_work.b[2'(d+shift)]  = head.b[Perm[2'(nt-1)][order_q][d]];
+        issue_work.b[2'(d+shift)] = head.b[Perm[2'(nt-1)][order_q][d]];
         issue_work.im[2'(d+shift)] = head_factors.fac[order_q].inv_m[d];
         issue_work.ie[2'(d+shift)] = head_factors.fac[order_q].inv_e[d];
-        issue_work.ld[2'(d+shift)] = head_factors.fac[order_q].l_diag[d];
+        issue_ld[2'(d+shift)] = head_factors.fac[order_q].l_diag[d];
         for (int unsigned k = 0; k < d; k++) begin
           issue_work.l[off_index(d+shift, k+shift)] =
               head_factors.fac[order_q].l_off[off_index(d, k)];
@@ -340,13 +353,59 @@ module vol_mf
     end
   end
 
+  // Number the substituted orderings for the factor stores
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (sub_issue) begin
+      tag_q <= tag_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Factor stores
+  // ---------------------------------------------------------------------------
+
+  // The estimate steps and the threshold read their factor entries here, a cycle
+  // ahead, instead of from every stage. A word is read 20 or 33 cycles after its
+  // write, inside the depth of its store.
+  logic [OffW-1:0][1:0][LW-1:0] row_l;
+  logic [OffW-1:0][1:0][LW-1:0] thr_l;
+  logic [MaxLayers-1:0][LW-1:0] thr_ld;
+  logic row_read;
+  logic [RowAddrW-1:0] row_tag;
+
+  vol_ram_1r1w #(
+      .Width($bits(row_l)),
+      .Depth(RowStoreDepth)
+  ) u_row_store (
+      .clk_i  (clk_i),
+      .we_i   (sub_issue),
+      .waddr_i(RowAddrW'(tag_q)),
+      .wdata_i(issue_work.l),
+      .re_i   (row_read),
+      .raddr_i(row_tag),
+      .rdata_o(row_l)
+  );
+
+  vol_ram_1r1w #(
+      .Width($bits(thr_l) + $bits(thr_ld)),
+      .Depth(ThrStoreDepth)
+  ) u_thr_store (
+      .clk_i  (clk_i),
+      .we_i   (sub_issue),
+      .waddr_i(tag_q),
+      .wdata_i({issue_work.l, issue_ld}),
+      .re_i   (step_valid[Steps]),
+      .raddr_i(step_work[Steps].tag),
+      .rdata_o({thr_l, thr_ld})
+  );
+
   // ---------------------------------------------------------------------------
   // Substitution steps: targets c from the last depth up, then the estimate
   // from depth 1 down, four stages each
   // ---------------------------------------------------------------------------
 
-  work_t step_work[Steps+1];
-  logic step_valid[Steps+1];
   logic signed [1:0][ZW-1:0] z0_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -441,18 +500,27 @@ module vol_mf
       end
     end else begin : gen_estimate
       logic signed [Terms:0][1:0][1:0][SPartW-1:0] part_q;  // [term][re/im][pair]
+      logic [OffW-1:0][1:0][LW-1:0] step_l;
+
+      // Take the factor entries from the row store in the first step that reads them
+      if (s == RowStep) begin : gen_row_read
+        assign step_l = row_l;
+      end else begin : gen_row_carry
+        assign step_l = step_work[s].l;
+      end
 
       // Multiply l by the earlier estimates
       always_ff @(posedge clk_i) begin
-        work_a <= step_work[s];
-        part_q <= '0;
+        work_a   <= step_work[s];
+        work_a.l <= step_l;
+        part_q   <= '0;
         for (int term = 0; term < int'(Terms); term++) begin
           logic signed [LW-1:0] l_re;
           logic signed [LW-1:0] l_im;
           logic signed [ShatW-1:0] sh_re;
           logic signed [ShatW-1:0] sh_im;
-          l_re  = step_work[s].l[off_index(Depth, term)][0];
-          l_im  = step_work[s].l[off_index(Depth, term)][1];
+          l_re  = step_l[off_index(Depth, term)][0];
+          l_im  = step_l[off_index(Depth, term)][1];
           sh_re = step_work[s].sh[term][0];
           sh_im = step_work[s].sh[term][1];
           part_q[term][0][0] <= l_re * sh_re;
@@ -510,6 +578,16 @@ module vol_mf
       if (s == 1) begin
         step_work[s+1].z0 <= z0_next;
       end
+      // Drop the factor entries where a store takes over
+      if (s == MaxLayers - 1 || s == Steps - 1) begin
+        step_work[s+1].l <= '0;
+      end
+    end
+
+    // Read the row store for the next step
+    if (s == RowStep - 1) begin : gen_row_request
+      assign row_read = valid_c;
+      assign row_tag  = RowAddrW'(work_c.tag);
     end
   end
 
@@ -661,8 +739,8 @@ module vol_mf
       .nt_i        (step_work[Steps].nt),
       .modulation_i(step_work[Steps].modulation),
       .level_i     (near_level),
-      .l_i         (step_work[Steps].l),
-      .ld_i        (step_work[Steps].ld),
+      .l_i         (thr_l),
+      .ld_i        (thr_ld),
       .c_i         (step_work[Steps].c),
       .quad_o      (quad)
   );

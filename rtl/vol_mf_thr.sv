@@ -12,6 +12,7 @@ module vol_mf_thr
     input logic [2:0] nt_i,
     input vol_mod_e modulation_i,
     input logic [MaxLayers-1:0][1:0][LevelW-1:0] level_i,
+    // The factor entries arrive a cycle after the levels
     input logic [MaxLayers*(MaxLayers-1)/2-1:0][1:0][LW-1:0] l_i,
     input logic [MaxLayers-1:0][LW-1:0] ld_i,
     input logic [MaxLayers-1:0][1:0][CW-1:0] c_i,
@@ -50,8 +51,6 @@ module vol_mf_thr
   // Take the nearest amplitude of every depth
   logic [MaxLayers-1:0] near_used_q;
   logic signed [MaxLayers-1:0][1:0][AmpW-1:0] near_amp_q;
-  logic [OffW-1:0][1:0][LW-1:0] near_l_q;
-  logic [MaxLayers-1:0][LW-1:0] near_ld_q;
   logic [MaxLayers-1:0][1:0][CW-1:0] near_c_q;
 
   always_ff @(posedge clk_i) begin
@@ -65,9 +64,7 @@ module vol_mf_thr
         near_amp_q[d][part] <= AmpW'(2 * int'(level_i[d][part]) - (levels - 1));
       end
     end
-    near_l_q  <= l_i;
-    near_ld_q <= ld_i;
-    near_c_q  <= c_i;
+    near_c_q <= c_i;
   end
 
   // Multiply the rows by the amplitudes, [re/im][term] of each complex product
@@ -85,8 +82,8 @@ module vol_mf_thr
         logic signed [  LW-1:0] l_im;
         logic signed [AmpW-1:0] x_re;
         logic signed [AmpW-1:0] x_im;
-        l_re = near_l_q[off_index(d, j)][0];
-        l_im = near_l_q[off_index(d, j)][1];
+        l_re = l_i[off_index(d, j)][0];
+        l_im = l_i[off_index(d, j)][1];
         x_re = near_amp_q[j][0];
         x_im = near_amp_q[j][1];
         prod_off_q[off_index(d, j)][0][0] <= l_re * x_re;
@@ -97,7 +94,7 @@ module vol_mf_thr
     end
     for (int unsigned d = 0; d < MaxLayers; d++) begin
       for (int unsigned part = 0; part < 2; part++) begin
-        prod_diag_q[d][part] <= $signed(near_ld_q[d]) * $signed(near_amp_q[d][part]);
+        prod_diag_q[d][part] <= $signed(ld_i[d]) * $signed(near_amp_q[d][part]);
       end
     end
     prod_used_q <= near_used_q;
