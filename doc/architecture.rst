@@ -1438,6 +1438,20 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - 2,157
      - +1
      - -85
+   * - ``vol_mf``
+     - 197,329
+     - 42,999
+     - 58 (52 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``)
+     - 35,138
+     - +31
+     - -335
+   * - ``vol_sweep``
+     - 445,181
+     - 35,299
+     - 158 (``fakeregfile_32x46``)
+     - 69,821
+     - +1
+     - -325
    * - ``vol_trellis``
      - 1,455,048
      - 184,781
