@@ -1124,6 +1124,11 @@ Both reads are issued a cycle before the stage that uses the entries. The tag
 counts the substituted orderings, so a word is overwritten no earlier than
 32 or 64 cycles after its write, which is after its read.
 
+The labels, targets and estimates of an ordering wait for its threshold part
+in a third store (``u_label_store``, 16 words), written at the label stage and
+read a cycle before the join, seven cycles later. Only the estimates and the
+linear flag, which the linear gains take on the way, are kept in registers.
+
 Cost tables
 -----------
 
@@ -1439,12 +1444,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +1
      - -85
    * - ``vol_mf``
-     - 197,329
-     - 42,999
-     - 58 (52 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``)
-     - 35,138
-     - +31
-     - -335
+     - 192,524
+     - 40,462
+     - 68 (62 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``)
+     - 35,117
+     - +50
+     - -353
    * - ``vol_sweep``
      - 445,181
      - 35,299

@@ -49,6 +49,8 @@ module vol_mf
   // Stage of the label delay at which the unbiased estimate starts, so that
   // its three stages end at the join
   localparam int unsigned XtStart = QuadStages - 4;
+  localparam int unsigned LabelStoreDepth = 16;
+  localparam int unsigned LabelAddrW = $clog2(LabelStoreDepth);
 
   // Factor stores
   localparam int unsigned RowStoreDepth = 32;
@@ -753,9 +755,13 @@ module vol_mf
     vol_order_sol_t sol;
   } sol_item_t;
 
-  sol_item_t [QuadStages-1:0] sol_delay_q;
   logic [QuadStages-1:0] sol_delay_valid_q;
+  logic [QuadStages-2:0][LabelAddrW-1:0] sol_delay_addr_q;
+  logic [LabelAddrW-1:0] label_wr_q;
+  logic [XtStart-1:0] lin_delay_q;
+  logic [XtStart:0][MaxLayers-1:0][1:0][ShatW-1:0] shat_delay_q;
   sol_item_t sol_item;
+  sol_item_t join_item;
 
   assign sol_item.last = sol_last_q;
   assign sol_item.linear = sol_linear_q;
@@ -765,14 +771,34 @@ module vol_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sol_delay_valid_q <= '0;
+      label_wr_q <= '0;
     end else begin
       sol_delay_valid_q <= {sol_delay_valid_q[QuadStages-2:0], sol_valid_q};
+      if (sol_valid_q) begin
+        label_wr_q <= label_wr_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sol_delay_q <= {sol_delay_q[QuadStages-2:0], sol_item};
+    sol_delay_addr_q <= {sol_delay_addr_q[QuadStages-3:0], label_wr_q};
+    lin_delay_q <= {lin_delay_q[XtStart-2:0], sol_linear_q};
+    shat_delay_q <= {shat_delay_q[XtStart-1:0], sol_q.shat};
   end
+
+  // Read the labels back a cycle before the join
+  vol_ram_1r1w #(
+      .Width($bits(sol_item_t)),
+      .Depth(LabelStoreDepth)
+  ) u_label_store (
+      .clk_i  (clk_i),
+      .we_i   (sol_valid_q),
+      .waddr_i(label_wr_q),
+      .wdata_i(sol_item),
+      .re_i   (sol_delay_valid_q[QuadStages-2]),
+      .raddr_i(sol_delay_addr_q[QuadStages-2]),
+      .rdata_o(join_item)
+  );
 
   // ---------------------------------------------------------------------------
   // Linear gains, and the unbiased estimate beside the label delay
@@ -784,7 +810,7 @@ module vol_mf
 
   // Read the gains one stage ahead of their use, because linear REs can
   // reach the estimate in consecutive cycles
-  assign lin_read = sol_delay_valid_q[XtStart-1] && sol_delay_q[XtStart-1].linear;
+  assign lin_read = sol_delay_valid_q[XtStart-1] && lin_delay_q[XtStart-1];
 
   vol_mf_lin #(
       .Cfg(Cfg)
@@ -797,7 +823,7 @@ module vol_mf
       .pivot_i      (head_factors.pivot[order_q]),
       .mcq2_i       (head_factors.mcq2),
       .read_i       (lin_read),
-      .shat_i       (sol_delay_q[XtStart].sol.shat),
+      .shat_i       (shat_delay_q[XtStart]),
       .xlin_o       (xlin),
       .weight_o     (xlin_weight)
   );
@@ -818,10 +844,8 @@ module vol_mf
   logic side_full;
 
   logic join_valid;
-  sol_item_t join_item;
 
   assign join_valid = sol_delay_valid_q[QuadStages-1];
-  assign join_item  = sol_delay_q[QuadStages-1];
 
   always_comb begin
     result_next = (join_item.order == '0) ? '0 : result_q;
