@@ -163,9 +163,11 @@ The trellis drive writes the targets of every ordering and depth from the
 record into a per-context memory when it takes the RE. The pivots, the
 partial sum factors and the costs are already in their memories by then. The
 sweep reads the store slot of the waiting record one cycle before it takes
-it, and builds its lane slot from the store words and the record. When you
-add a table that the lanes read on every pass, give it a line and a store
-word rather than a field of the record.
+it, and builds its lane slot from the store words and the record. The slice
+tables of both orderings of a lane slot go into a RAM (``u_slice_set_ram``)
+when the RE is taken, and are read one cycle before the depth-1 pass returns
+from the lanes. When you add a table that the lanes read on every pass, give
+it a line and a store word rather than a field of the record.
 
 Schedule
 --------
@@ -513,8 +515,10 @@ path, and only the data that it produced itself.
      - Header, erase flags, substitution results and threshold part per ordering, linear estimate and weight
 
 The side FIFO of ``vol_mf`` holds the header and the erase flags of each RE.
-The factors and ``mcq2`` that substitution needs are held only while the
-orderings of that RE are issued.
+The factors and ``mcq2`` of an RE wait in a hold buffer of two REs and leave
+it once the last ordering of the RE is issued. The factor entries that later
+substitution steps need are written into the factor stores at issue (see
+Substitution).
 
 Prep and detect time per shape
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1093,6 +1097,38 @@ is::
     u  = sat(rnd(c_2 * im_2, 16 + ie_2), 26)        per part
     z0 = sat(rnd(u * kappa, 11), 26)                per part
 
+``vol_mf`` issues one ordering per cycle into eight steps of four stages, the
+targets from the last depth up and then the estimates from depth 1 down. A
+step registers only what later steps and the threshold part read. The target
+steps carry their factor entries from issue, and the estimate steps and the
+threshold part read theirs from two stores (``vol_ram_1r1w``) that every
+substituted ordering writes at issue under a tag of its own.
+
+.. list-table:: Factor stores of ``vol_mf``
+   :header-rows: 1
+
+   * - Store
+     - Words
+     - Contents
+     - Read
+   * - ``u_row_store``
+     - 32
+     - Off-diagonal entries ``l``
+     - 20 cycles after the write, for the depth-2 estimate and the steps after it
+   * - ``u_thr_store``
+     - 64
+     - Off-diagonal and diagonal entries
+     - 33 cycles after the write, for the threshold part
+
+Both reads are issued a cycle before the stage that uses the entries. The tag
+counts the substituted orderings, so a word is overwritten no earlier than
+32 or 64 cycles after its write, which is after its read.
+
+The labels, targets and estimates of an ordering wait for its threshold part
+in a third store (``u_label_store``, 16 words), written at the label stage and
+read a cycle before the join, seven cycles later. Only the estimates and the
+linear flag, which the linear gains take on the way, are kept in registers.
+
 Cost tables
 -----------
 
@@ -1407,6 +1443,20 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - 2,157
      - +1
      - -85
+   * - ``vol_mf``
+     - 192,524
+     - 40,462
+     - 68 (62 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``)
+     - 35,117
+     - +50
+     - -353
+   * - ``vol_sweep``
+     - 445,181
+     - 35,299
+     - 158 (``fakeregfile_32x46``)
+     - 69,821
+     - +1
+     - -325
    * - ``vol_trellis``
      - 1,455,048
      - 184,781
