@@ -163,11 +163,9 @@ The trellis drive writes the targets of every ordering and depth from the
 record into a per-context memory when it takes the RE. The pivots, the
 partial sum factors and the costs are already in their memories by then. The
 sweep reads the store slot of the waiting record one cycle before it takes
-it, and builds its lane slot from the store words and the record. The slice
-tables of both orderings of a lane slot go into a RAM (``u_slice_set_ram``)
-when the RE is taken, and are read one cycle before the depth-1 pass returns
-from the lanes. When you add a table that the lanes read on every pass, give
-it a line and a store word rather than a field of the record.
+it, and builds its lane slot from the store words and the record. When you
+add a table that the lanes read on every pass, give it a line and a store
+word rather than a field of the record.
 
 Schedule
 --------

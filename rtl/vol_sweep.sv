@@ -98,10 +98,11 @@ module vol_sweep
     logic [PassW-1:0] pass;
   } slice_head_t;
 
-  // Depth-1 pass about to return, beside its slice tables
+  // Slice tables of the depth-1 pass about to return
   typedef struct packed {
     slice_head_t head;
     logic [Thresholds-1:0] used;
+    slice_set_t set;
   } slice_tab_t;
 
   // Last pass index of a depth per modulation
@@ -228,9 +229,8 @@ module vol_sweep
 
   slot_t [SlotCount-1:0] slot_q;
   slot_t slot_new;
+  slice_set_t [SlotCount-1:0][1:0] slot_slice_q;
   slice_set_t [1:0] slice_new;
-  slice_set_t [1:0] slice_sets;
-  slice_set_t slice_set;
   logic [SlotW-1:0] write_ptr_q;
   logic [SlotW-1:0] issue_ptr_q;
   logic [SlotCountW-1:0] slot_count_q;
@@ -263,6 +263,7 @@ module vol_sweep
 
   logic [HeadStages-1:0] head_valid_q;
   slice_head_t [HeadStages-1:0] head_q;
+  slice_set_t head_set;
   logic [Thresholds-1:0] head_used;
   logic slice_valid_q;
   slice_tab_t slice_q;
@@ -357,7 +358,8 @@ module vol_sweep
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_slot
     always_ff @(posedge clk_i) begin
       if (accept && write_ptr_q == SlotW'(slot)) begin
-        slot_q[slot] <= slot_new;
+        slot_q[slot]       <= slot_new;
+        slot_slice_q[slot] <= slice_new;
       end
     end
   end
@@ -432,21 +434,8 @@ module vol_sweep
     end
   end
 
-  // Keep the slice tables of both orderings per slot
-  vol_ram_1r1w #(
-      .Width($bits(slice_new)),
-      .Depth(SlotCount)
-  ) u_slice_set_ram (
-      .clk_i  (clk_i),
-      .we_i   (accept),
-      .waddr_i(write_ptr_q),
-      .wdata_i(slice_new),
-      .re_i   (head_valid_q[HeadStages-1]),
-      .raddr_i(head_q[HeadStages-1].slot),
-      .rdata_o(slice_sets)
-  );
-
-  assign slice_set = slice_sets[slice_q.head.order];
+  // Load the slice tables one cycle ahead
+  assign head_set = slot_slice_q[head_q[HeadStages-1].slot][head_q[HeadStages-1].order];
 
   always_comb begin
     for (int j = 0; j < Thresholds; j++) begin
@@ -458,6 +447,7 @@ module vol_sweep
     if (head_valid_q[HeadStages-1]) begin
       slice_q.head <= head_q[HeadStages-1];
       slice_q.used <= head_used;
+      slice_q.set  <= head_set;
     end
   end
 
@@ -510,17 +500,17 @@ module vol_sweep
     end
 
     // Slice the other layer
-    assign z_base_re = slice_set.ztab[0][slice_grid_i];
-    assign z_base_im = slice_set.ztab[1][slice_grid_q];
-    assign z_cross_re = slice_set.dfe_im[slice_grid_q];
-    assign z_cross_im = slice_set.dfe_im[slice_grid_i];
+    assign z_base_re = slice_q.set.ztab[0][slice_grid_i];
+    assign z_base_im = slice_q.set.ztab[1][slice_grid_q];
+    assign z_cross_re = slice_q.set.dfe_im[slice_grid_q];
+    assign z_cross_im = slice_q.set.dfe_im[slice_grid_i];
     assign z_re = ZSumW'(z_base_re) + ZSumW'(z_cross_re);
     assign z_im = ZSumW'(z_base_im) - ZSumW'(z_cross_im);
 
     always_ff @(posedge clk_i) begin
       if (slice_valid_q) begin
-        level2_q[lane][0] <= slice_level(z_re, slice_set.threshold[0], slice_q.used);
-        level2_q[lane][1] <= slice_level(z_im, slice_set.threshold[1], slice_q.used);
+        level2_q[lane][0] <= slice_level(z_re, slice_q.set.threshold[0], slice_q.used);
+        level2_q[lane][1] <= slice_level(z_im, slice_q.set.threshold[1], slice_q.used);
       end
     end
 
