@@ -276,6 +276,15 @@ Trellis search), which costs passes only when ``P`` is not a power of two.
 For example, (U, P) = (4, 4) at 4x4 16-QAM and U = P = 1 at 4x4 256-QAM both
 give ``L = 12``.
 
+The trellis drive issues one pass per cycle, so at ``L = 12`` it has no spare
+cycle. Among the steps whose parents are stored, it takes the lowest depth
+first, then the oldest context, then the lowest step. When REs arrive 12
+cycles apart, every depth but the last issues at a fixed time after its RE is
+taken, and the last depth, whose steps go in RE order, takes the remaining
+cycles. Every RE of such a stream then has the same time from its start to its
+last final pass. The last REs of a stream finish sooner, because no younger RE
+takes cycles from their last depth.
+
 Order of commands and tokens
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

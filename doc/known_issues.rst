@@ -51,14 +51,6 @@ Failing tests
        4.3e-5 and the failures from about ten per seed to at most one. The
        reference model has the same arithmetic, so the RTL matches it bit for
        bit.
-   * - ``tb_trellis_throughput``
-     - Use case 2 meets its target (13.168 cycles/RE against 16), but the slot
-       checks between the last LLR writes of a stream read 12.003 cycles/RE
-       for (4,4,4) at 4x4 16-QAM and 12.188 for ``U = P = 1`` at 4x4 64-QAM
-       and 256-QAM, against the slot of 12 (``make test``,
-       ``tb_trellis_throughput``). At ``NT`` of 3 and 4 the preparation takes
-       one estimate per 12 cycles, which equals the slot, so the group and
-       job switches of these streams are not hidden.
    * - ``tb_short_streams``
      - Fails its checks at one estimate per subcarrier and at NSC 48 with one
        estimate per 4 subcarriers. The figures are under Missed targets.

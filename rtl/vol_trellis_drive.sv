@@ -267,6 +267,7 @@ module vol_trellis_drive
   logic choose;
   logic [TrContexts-1:0][TrSteps-1:0] eligible;
   logic [TrContexts-1:0] ctx_eligible;
+  logic [MaxLayers-1:0][TrContexts-1:0] depth_eligible;
   logic found;
   logic [TrCtxW-1:0] pick_ctx;
   logic [TrStepW-1:0] pick_step;
@@ -316,14 +317,22 @@ module vol_trellis_drive
       if (!(TrCtxW'(c) == last_ptr_q && (32'(1) << last_passes_log2) > 32'(space_next))) begin
         eligible[c] = eligible[c] & ~step_lasts(nt);
       end
-      ctx_eligible[c] = |eligible[c];
+      for (int d = 0; d < MaxLayers; d++) begin
+        depth_eligible[d][c] = |(eligible[c] & step_depths(nt, 2'(d)));
+      end
     end
   end
 
-  // Take the oldest context, then its lowest step
+  // Take the lowest depth, then the oldest context, then its lowest step
+  // Earlier depths go first, so every depth but the last issues at a fixed time after its RE
+  // starts. At the slot of 12 no cycle is spare, and a root step that slips is never made up.
   always_comb begin
     logic [TrContexts-1:0] younger;
     logic [TrContexts-1:0] order_mask;
+    ctx_eligible = '0;
+    for (int d = MaxLayers - 1; d >= 0; d--) begin
+      if (depth_eligible[d] != '0) ctx_eligible = depth_eligible[d];
+    end
     younger = ctx_eligible & ~((TrContexts'(1) << tail_q) - 1'b1);
     order_mask = (younger != '0) ? younger : ctx_eligible;
     found = ctx_eligible != '0;

@@ -249,6 +249,16 @@ package vol_trellis_pkg;
     return lasts;
   endfunction
 
+  // Steps at one depth
+  function automatic logic [TrSteps-1:0] step_depths(logic [2:0] nt, logic [1:0] depth);
+    logic [TrSteps-1:0] steps;
+    for (int index = 0; index < TrSteps; index++) begin
+      steps[index] = step_info(nt, TrStepW'(index)).exists &&
+          step_info(nt, TrStepW'(index)).depth == depth;
+    end
+    return steps;
+  endfunction
+
   // Amplitude of a level, 2j - (L - 1)
   function automatic logic signed [4:0] level_amp(logic [LevelW-1:0] level, vol_mod_e modulation);
     return 5'(2 * int'(level)) - 5'(int'(levels_per_axis(modulation)) - 1);
