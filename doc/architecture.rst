@@ -657,6 +657,14 @@ and issues a one-beat status write with the record as its data. The status
 writes of several jobs can be outstanding together. A job without a status
 record (misaligned ``STATUS_ADDR``, field 15) passes the status stage at once.
 
+The memory master cuts an LLR write command into bursts of up to 16 beats
+that never cross a 4 KB page, and issues a burst only once all of its beats
+are buffered. The length of a job's last burst therefore follows the address
+of its LLRs. That burst is held one cycle for every beat it has less than 16,
+so its last beat leaves at the same time after the job's last LLR beat
+whatever its length. With a fixed memory latency a job then ends a fixed time
+after its last token.
+
 The head job ends when its status write has been reported done, or as soon
 as it has passed the status stage when it writes no record. ``job_end_valid_o``
 then carries its ``jseq``, tag, code, field, failing address and whether the

@@ -51,9 +51,6 @@ Failing tests
        4.3e-5 and the failures from about ten per seed to at most one. The
        reference model has the same arithmetic, so the RTL matches it bit for
        bit.
-   * - ``tb_short_streams``
-     - Fails its checks at one estimate per subcarrier and at NSC 48 with one
-       estimate per 4 subcarriers. The figures are under Missed targets.
    * - ``make coverage``
      - Lines (96.2%) and branches (97.8%) are above 90% after the 67
        exclusions of ``dv/coverage_exclusions.txt``, but 7 of the 135 cover
@@ -112,18 +109,6 @@ Missed targets
        whitening runs one group ahead, so short streams of 48 and 96
        subcarriers reach four cycles per RE, but a stream whose groups are
        48 and 12 subcarriers has no margin for the group switches.
-   * - Two-layer 256-QAM short streams (NSYM 1) at 4.00 cycles/RE between the
-       first and last job end
-     - Between the first and last job end of 16 jobs at a fixed 100-cycle
-       latency (``make test``, ``tb_short_streams``, seed 1): at one estimate
-       per subcarrier 4.167 (NSC 48), 4.267 (NSC 60) and 4.167 (NSC 96)
-       cycles/RE; at one per 2 subcarriers 4.000 for all three; at one per 4
-       subcarriers 4.003 (NSC 48, 2,882 cycles against 2,880), 4.000 and
-       4.000. Streams of NSC 12 read 8.93 and have no target, because two
-       halves cannot hide their preparation. At one estimate per subcarrier
-       the preparation rate equals the detection rate, so every group switch
-       shows. A job's last LLR burst waits until its data is complete, so a
-       job end moves by up to about 15 cycles with the burst's length.
    * - Linear mode at ``NT`` of 3 and 4 with one estimate per subcarrier and
        one symbol
      - About 11 cycles/RE (measured during design with a directed run, not

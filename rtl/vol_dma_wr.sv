@@ -126,6 +126,9 @@ module vol_dma_wr
   logic status_issue;
   logic issue;
   logic cmd_done;
+  logic [BurstW-1:0] tail_wait_q;
+  logic tail_complete;
+  logic tail_hold;
 
   logic cq_full;
   logic cq_empty;
@@ -302,7 +305,7 @@ module vol_dma_wr
   assign drop = poison_i[cmd_jseq_q];
   assign status_issue = status_pending_q && !track_full && !aw_full;
   assign llr_issue = cmd_valid_q && len_valid_q && !track_full && (drop || !aw_full) &&
-                     (unclaimed >= BufCountW'(len_q)) && !status_issue;
+                     (unclaimed >= BufCountW'(len_q)) && !status_issue && !tail_hold;
   assign issue = status_issue || llr_issue;
   assign cmd_done = cmd_left_q == LenW'(len_q);
   assign cq_pop = !cq_empty && (!cmd_valid_q || (llr_issue && cmd_done));
@@ -329,6 +332,22 @@ module vol_dma_wr
     end else if (cmd_valid_q && !len_valid_q) begin
       len_q       <= len_next;
       len_valid_q <= 1'b1;
+    end
+  end
+
+  // Hold the last burst of a command for the beats it lacks to a full burst
+  // The job's status write follows the response of its last burst, whose length depends on the
+  // address of the job's LLRs. The hold puts a job's end a fixed time after its last beat.
+  assign tail_complete = cmd_valid_q && len_valid_q && cmd_done && (unclaimed >= BufCountW'(len_q));
+  assign tail_hold = tail_complete && (tail_wait_q < BurstW'(MaxBurst) - len_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_wait_q <= '0;
+    end else if (!tail_complete) begin
+      tail_wait_q <= '0;
+    end else if (tail_hold) begin
+      tail_wait_q <= tail_wait_q + 1'b1;
     end
   end
 
