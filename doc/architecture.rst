@@ -276,6 +276,15 @@ Trellis search), which costs passes only when ``P`` is not a power of two.
 For example, (U, P) = (4, 4) at 4x4 16-QAM and U = P = 1 at 4x4 256-QAM both
 give ``L = 12``.
 
+The trellis drive issues one pass per cycle, so at ``L = 12`` it has no spare
+cycle. Among the steps whose parents are stored, it takes the lowest depth
+first, then the oldest context, then the lowest step. When REs arrive 12
+cycles apart, every depth but the last issues at a fixed time after its RE is
+taken, and the last depth, whose steps go in RE order, takes the remaining
+cycles. Every RE of such a stream then has the same time from its start to its
+last final pass. The last REs of a stream finish sooner, because no younger RE
+takes cycles from their last depth.
+
 Order of commands and tokens
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -649,6 +658,14 @@ record one cycle later, replaces the tag, code and field with the job's own,
 and issues a one-beat status write with the record as its data. The status
 writes of several jobs can be outstanding together. A job without a status
 record (misaligned ``STATUS_ADDR``, field 15) passes the status stage at once.
+
+The memory master cuts an LLR write command into bursts of up to 16 beats
+that never cross a 4 KB page, and issues a burst only once all of its beats
+are buffered. The length of a job's last burst therefore follows the address
+of its LLRs. That burst is held one cycle for every beat it has less than 16,
+so its last beat leaves at the same time after the job's last LLR beat
+whatever its length. With a fixed memory latency a job then ends a fixed time
+after its last token.
 
 The head job ends when its status write has been reported done, or as soon
 as it has passed the status stage when it writes no record. ``job_end_valid_o``
