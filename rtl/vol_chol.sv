@@ -351,8 +351,6 @@ module vol_chol
   logic out_last_q[OutDepth];
   logic out_poisoned_q[OutDepth];
   logic [JobSeqW-1:0] out_jseq_q[OutDepth];
-  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] out_hs_q[OutDepth];
-  vol_factor_t [OutDepth-1:0][MaxOrders-1:0] out_fac_q;
   logic [1:0][KappaW-1:0] out_kappa_q[OutDepth];
   logic [1:0][1:0][DfeW-1:0] out_dfe_q[OutDepth];
   logic [1:0][IsqW-1:0] out_winv_m_q[OutDepth];
@@ -362,6 +360,18 @@ module vol_chol
   logic [2:0] out_count_q[OutDepth];
   logic [PivotW-1:0] out_min_q[OutDepth];
   logic wr_fire;
+
+  // Channel and factors of an entry, kept in a RAM
+  typedef struct packed {
+    logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs;
+    vol_factor_t [MaxOrders-1:0] fac;
+  } out_word_t;
+
+  logic [OutPtrW-1:0] out_rd_next;
+  logic out_re;
+  logic out_read_q;
+  out_word_t out_wdata;
+  out_word_t out_rdata;
 
   // Count retirements in flight, so that the ring only retires into a free entry
   assign ret_credit = (out_alloc_q + (OutPtrW + 1)'(ret_valid)) < (OutPtrW + 1)'(OutDepth);
@@ -396,8 +406,6 @@ module vol_chol
       out_last_q[out_wr_q] <= ret_last;
       out_poisoned_q[out_wr_q] <= ret_meta.poisoned;
       out_jseq_q[out_wr_q] <= ret_meta.jseq;
-      out_hs_q[out_wr_q] <= ret_hs;
-      out_fac_q[out_wr_q] <= ret_fac;
     end
     if (post_valid) begin
       out_kappa_q[post_tag] <= post_kappa;
@@ -411,6 +419,36 @@ module vol_chol
     end
   end
 
+  // Read the next head every cycle once it was written in an earlier cycle.
+  // An entry written in this cycle is read in the next one instead, because
+  // the macros leave a read of the word being written undefined.
+  assign out_rd_next = !wr_fire ? out_rd_q : (out_rd_q == OutPtrW'(OutDepth - 1)) ? '0 :
+      out_rd_q + 1'b1;
+  assign out_re = (out_alloc_q - (OutPtrW + 1)'(wr_fire)) != '0;
+  assign out_wdata.hs = ret_hs;
+  assign out_wdata.fac = ret_fac;
+
+  vol_ram_1r1w #(
+      .Width($bits(out_word_t)),
+      .Depth(OutDepth)
+  ) u_out_ram (
+      .clk_i  (clk_i),
+      .we_i   (ret_valid),
+      .waddr_i(out_wr_q),
+      .wdata_i(out_wdata),
+      .re_i   (out_re),
+      .raddr_i(out_rd_next),
+      .rdata_o(out_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_read_q <= 1'b0;
+    end else begin
+      out_read_q <= out_re;
+    end
+  end
+
   // Assemble the head entry
   assign wr_valid_o = out_done_q[out_rd_q];
 
@@ -418,8 +456,8 @@ module vol_chol
     wr_o.half = out_half_q[out_rd_q];
     wr_o.est = out_est_q[out_rd_q];
     wr_o.last = out_last_q[out_rd_q];
-    wr_o.entry.hs = out_hs_q[out_rd_q];
-    wr_o.entry.fac = out_fac_q[out_rd_q];
+    wr_o.entry.hs = out_rdata.hs;
+    wr_o.entry.fac = out_rdata.fac;
     for (int t = 0; t < MaxOrders; t++) begin
       wr_o.entry.fac[t].winv_m = '0;
       wr_o.entry.fac[t].winv_e = '0;
@@ -467,6 +505,12 @@ module vol_chol
   // Never retire into an occupied entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid |-> out_alloc_q < (OutPtrW + 1)'(OutDepth))
   else $error("vol_chol: output queue overflow");
+
+  // The head was read after its write
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> out_read_q)
+  else $error("vol_chol: head entry not read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_re && ret_valid |-> out_wr_q != out_rd_next)
+  else $error("vol_chol: output read of the word being written");
 
   // Results come back in the order of retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid |-> !out_done_q[post_tag])
