@@ -229,10 +229,9 @@ module vol_chol_ring
   logic [Slots-1:0] last_q;
   meta_t [Slots-1:0] meta_q;
   mat_t [Slots-1:0] gram_q;
-  mat_t [Slots-1:0] work_q;
   mat_t work_cur;
-  logic [Slots-1:0][MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_q;
-  vol_factor_t [Slots-1:0][MaxOrders-1:0] fac_q;
+  vol_factor_t [Slots-1:0] stage_q;
+  logic [Slots-1:0][MaxOrders-1:0] fac_written_q;
   logic [Slots-1:0][2:0][1:0][GW-1:0] dsave_q;
 
   // Read the slots through views padded to the range of a slot index. Slot
@@ -249,9 +248,8 @@ module vol_chol_ring
   logic [SlotRange-1:0] last_rd;
   meta_t [SlotRange-1:0] meta_rd;
   mat_t [SlotRange-1:0] gram_rd;
-  mat_t [SlotRange-1:0] work_rd;
-  logic [SlotRange-1:0][MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_rd;
-  vol_factor_t [SlotRange-1:0][MaxOrders-1:0] fac_rd;
+  vol_factor_t [SlotRange-1:0] stage_rd;
+  logic [SlotRange-1:0][MaxOrders-1:0] fac_written_rd;
   logic [SlotRange-1:0][3:0][1:0][GW-1:0] dsave_rd;
 
   assign busy_rd = $bits(busy_rd)'(busy_q);
@@ -266,9 +264,8 @@ module vol_chol_ring
   assign last_rd = $bits(last_rd)'(last_q);
   assign meta_rd = $bits(meta_rd)'(meta_q);
   assign gram_rd = $bits(gram_rd)'(gram_q);
-  assign work_rd = $bits(work_rd)'(work_q);
-  assign hs_rd = $bits(hs_rd)'(hs_q);
-  assign fac_rd = $bits(fac_rd)'(fac_q);
+  assign stage_rd = $bits(stage_rd)'(stage_q);
+  assign fac_written_rd = $bits(fac_written_rd)'(fac_written_q);
 
   // Pad the saved d values to four orderings as well
   always_comb begin
@@ -279,8 +276,25 @@ module vol_chol_ring
   end
 
   logic [SlotW-1:0] ptr_q;
-  logic [SeqW-1:0] enter_seq_q;
-  logic [SeqW-1:0] retire_seq_q;
+  logic [SlotW-1:0] ptr_next;
+  logic [ SeqW-1:0] enter_seq_q;
+  logic [ SeqW-1:0] retire_seq_q;
+
+  assign ptr_next = (ptr_q == SlotW'(Slots - 1)) ? '0 : ptr_q + 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Slot RAMs
+  // ---------------------------------------------------------------------------
+
+  // Every slot RAM reads the slot of the next cycle, so that a read never
+  // meets the load or a write-back of the same slot
+  typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_word_t;
+
+  logic slot_re;
+  logic slot_read_q;
+  hs_word_t hs_rdata;
+
+  assign slot_re = busy_rd[ptr_next];
 
   // ---------------------------------------------------------------------------
   // Issue stage
@@ -311,8 +325,29 @@ module vol_chol_ring
     step_load = load_new ? in_load_i : load_rd[ptr_q];
     info = step_info(step_nt, step_index);
     gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_rd[ptr_q];
-    work_cur = work_rd[ptr_q];
     work_src = info.reload ? permute(gram_src, order_layers(step_nt, info.t)) : work_cur;
+  end
+
+  // Channel of the slot
+  vol_ram_1r1w #(
+      .Width($bits(hs_word_t)),
+      .Depth(Slots)
+  ) u_hs_ram (
+      .clk_i  (clk_i),
+      .we_i   (load_new),
+      .waddr_i(ptr_q),
+      .wdata_i(gram_i.hs),
+      .re_i   (slot_re),
+      .raddr_i(ptr_next),
+      .rdata_o(hs_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_read_q <= 1'b0;
+    end else begin
+      slot_read_q <= slot_re;
+    end
   end
 
   // Turn the ring
@@ -323,7 +358,7 @@ module vol_chol_ring
       enter_seq_q <= '0;
       retire_seq_q <= '0;
     end else begin
-      ptr_q <= (ptr_q == SlotW'(Slots - 1)) ? '0 : ptr_q + 1'b1;
+      ptr_q <= ptr_next;
       if (load_new) begin
         busy_q[ptr_q] <= 1'b1;
         enter_seq_q   <= enter_seq_q + 1'b1;
@@ -349,7 +384,6 @@ module vol_chol_ring
       last_q[ptr_q] <= gram_i.last;
       meta_q[ptr_q] <= in_meta_i;
       gram_q[ptr_q] <= gram_src;
-      hs_q[ptr_q] <= gram_i.hs;
     end
     if (issue) begin
       step_q[ptr_q] <= step_index + 1'b1;
@@ -554,23 +588,71 @@ module vol_chol_ring
     end
   end
 
+  // The ordering in progress of each slot is staged in registers, and the
+  // whole ordering is written to its RAM with every row. The top row of an
+  // ordering comes first and starts from zero.
+  logic s8_first;
+  vol_factor_t fac_row;
+  logic [MaxOrders-1:0] fac_re;
+  logic [MaxOrders-1:0] fac_read_q;
+  vol_factor_t [MaxOrders-1:0] fac_rdata;
+  vol_factor_t [MaxOrders-1:0] fac_ret;
+
+  assign s8_first = s8_tag_q.row == LayerW'(nt_rd[s8_tag_q.slot] - 3'd1);
+
+  // Merge the new row
+  always_comb begin
+    fac_row = s8_first ? '0 : stage_rd[s8_tag_q.slot];
+    fac_row.l_diag[s8_tag_q.row] = s8_l[0];
+    fac_row.inv_m[s8_tag_q.row] = s8_im_q;
+    fac_row.inv_e[s8_tag_q.row] = s8_ie_q;
+    for (int row = 1; row < MaxLayers; row++) begin
+      for (int col = 0; col < row; col++) begin
+        if (s8_tag_q.row == LayerW'(row)) begin
+          fac_row.l_off[lower_index(row, col)][0] = s8_l[1+2*col];
+          fac_row.l_off[lower_index(row, col)][1] = s8_l[2+2*col];
+        end
+      end
+    end
+  end
+
+  // Keep one RAM per ordering, read a cycle ahead of retirement
+  for (genvar t = 0; t < MaxOrders; t++) begin : g_fac_ram
+    assign fac_re[t] = slot_re && fac_written_rd[ptr_next][t];
+
+    vol_ram_1r1w #(
+        .Width($bits(vol_factor_t)),
+        .Depth(Slots)
+    ) u_fac_ram (
+        .clk_i  (clk_i),
+        .we_i   (s8_valid_q && s8_tag_q.t == LayerW'(t)),
+        .waddr_i(s8_tag_q.slot),
+        .wdata_i(fac_row),
+        .re_i   (fac_re[t]),
+        .raddr_i(ptr_next),
+        .rdata_o(fac_rdata[t])
+    );
+
+    // Orderings left out of the estimate retire as zero
+    assign fac_ret[t] = fac_written_rd[ptr_q][t] ? fac_rdata[t] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fac_read_q <= '0;
+    end else begin
+      fac_read_q <= fac_re;
+    end
+  end
+
   // Store the row of the factor
   always_ff @(posedge clk_i) begin
     if (load_new) begin
-      fac_q[ptr_q] <= '0;
+      fac_written_q[ptr_q] <= '0;
     end
     if (s8_valid_q) begin
-      fac_q[s8_tag_q.slot][s8_tag_q.t].l_diag[s8_tag_q.row] <= s8_l[0];
-      fac_q[s8_tag_q.slot][s8_tag_q.t].inv_m[s8_tag_q.row]  <= s8_im_q;
-      fac_q[s8_tag_q.slot][s8_tag_q.t].inv_e[s8_tag_q.row]  <= s8_ie_q;
-      for (int row = 1; row < MaxLayers; row++) begin
-        for (int col = 0; col < row; col++) begin
-          if (s8_tag_q.row == LayerW'(row)) begin
-            fac_q[s8_tag_q.slot][s8_tag_q.t].l_off[lower_index(row, col)][0] <= s8_l[1+2*col];
-            fac_q[s8_tag_q.slot][s8_tag_q.t].l_off[lower_index(row, col)][1] <= s8_l[2+2*col];
-          end
-        end
-      end
+      stage_q[s8_tag_q.slot] <= fac_row;
+      fac_written_q[s8_tag_q.slot][s8_tag_q.t] <= 1'b1;
       if (s8_tag_q.t < 2'd3 && s8_tag_q.row < 2'd2) begin
         dsave_q[s8_tag_q.slot][s8_tag_q.t][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
       end
@@ -686,32 +768,67 @@ module vol_chol_ring
     return MatW'(diff);
   endfunction
 
+  // The working matrix is held as issued and as updated, in two RAMs, so that
+  // the issue and the write-back each have a read port of their own
+  mat_t work_in_rdata;
+  mat_t work_head_q;
+  mat_t work_next;
+
+  // Read the matrix as issued at stage 9 and hold it for the subtraction
+  vol_ram_1r1w #(
+      .Width($bits(mat_t)),
+      .Depth(Slots)
+  ) u_work_in_ram (
+      .clk_i  (clk_i),
+      .we_i   (issue),
+      .waddr_i(ptr_q),
+      .wdata_i(work_src),
+      .re_i   (s9_valid_q),
+      .raddr_i(s9_slot_q),
+      .rdata_o(work_in_rdata)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (s11_valid_q) begin
-      for (int upd = 0; upd < NumUpd; upd++) begin
-        if (UpdA[upd] < s11_row_q) begin
-          if (UpdA[upd] == UpdB[upd]) begin
-            work_q[s11_slot_q].diag[UpdA[upd]] <=
-                schur_sub(work_rd[s11_slot_q].diag[UpdA[upd]], s11_upd_q[upd][0]);
-          end else begin
-            for (int part = 0; part < 2; part++) begin
-              work_q[s11_slot_q].off[lower_index(
-                  int'(UpdA[upd]), int'(UpdB[upd])
-              )][part] <= schur_sub(
-                  work_rd[s11_slot_q].off[lower_index(
-                      int'(UpdA[upd]), int'(UpdB[upd])
-                  )][part],
-                  s11_upd_q[upd][part]
-              );
-            end
+    if (s10_valid_q) begin
+      work_head_q <= work_in_rdata;
+    end
+  end
+
+  always_comb begin
+    work_next = work_head_q;
+    for (int upd = 0; upd < NumUpd; upd++) begin
+      if (UpdA[upd] < s11_row_q) begin
+        if (UpdA[upd] == UpdB[upd]) begin
+          work_next.diag[UpdA[upd]] = schur_sub(work_head_q.diag[UpdA[upd]], s11_upd_q[upd][0]);
+        end else begin
+          for (int part = 0; part < 2; part++) begin
+            work_next.off[lower_index(
+              int'(UpdA[upd]), int'(UpdB[upd])
+            )][part] = schur_sub(
+              work_head_q.off[lower_index(
+                int'(UpdA[upd]), int'(UpdB[upd])
+              )][part],
+              s11_upd_q[upd][part]
+            );
           end
         end
       end
     end
-    if (issue && info.reload) begin
-      work_q[ptr_q] <= work_src;
-    end
   end
+
+  // Write back the updated matrix for the next visit of the slot
+  vol_ram_1r1w #(
+      .Width($bits(mat_t)),
+      .Depth(Slots)
+  ) u_work_out_ram (
+      .clk_i  (clk_i),
+      .we_i   (s11_valid_q),
+      .waddr_i(s11_slot_q),
+      .wdata_i(work_next),
+      .re_i   (slot_re),
+      .raddr_i(ptr_next),
+      .rdata_o(work_cur)
+  );
 
   // ---------------------------------------------------------------------------
   // Operands of the layer pivots at depth 2
@@ -764,7 +881,7 @@ module vol_chol_ring
       end else begin
         deep_d1_o  <= GW'(s8_tag_q.d);
         deep_d2_o  <= dsave_rd[s8_tag_q.slot][s8_t][1];
-        deep_l21_o <= fac_rd[s8_tag_q.slot][s8_t].l_off[0];
+        deep_l21_o <= stage_rd[s8_tag_q.slot].l_off[0];
       end
     end
   end
@@ -809,8 +926,8 @@ module vol_chol_ring
       ret_half_o <= half_rd[ptr_q];
       ret_est_o  <= est_rd[ptr_q];
       ret_last_o <= last_rd[ptr_q];
-      ret_hs_o   <= hs_rd[ptr_q];
-      ret_fac_o  <= share_rows(fac_rd[ptr_q], nt_rd[ptr_q]);
+      ret_hs_o   <= hs_rdata;
+      ret_fac_o  <= share_rows(fac_ret, nt_rd[ptr_q]);
       ret_slot_o <= ptr_q;
       for (int t = 0; t < 3; t++) begin
         ret_d1_o[t] <= dsave_rd[ptr_q][t][0];
@@ -840,6 +957,26 @@ module vol_chol_ring
   else $error("vol_chol_ring: write-back collides with issue");
   assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && load_new |-> s8_tag_q.slot != ptr_q)
   else $error("vol_chol_ring: row write collides with a new context");
+
+  // Slot RAMs are read on the visit before, and only once loaded
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_busy |-> slot_read_q)
+  else $error("vol_chol_ring: slot RAM not read ahead of the visit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_re |-> busy_q[ptr_next] && ptr_next != ptr_q)
+  else $error("vol_chol_ring: slot RAM read of an empty or loading slot");
+
+  // Working matrix RAMs are never read at the slot being written
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s9_valid_q && issue |-> s9_slot_q != ptr_q)
+  else $error("vol_chol_ring: issued matrix read at the slot being issued");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q && slot_re |-> s11_slot_q != ptr_next)
+  else $error("vol_chol_ring: updated matrix read at the slot being written back");
+
+  // Factor RAMs are never read at the slot of a row write, and a retiring
+  // slot has read every ordering that it wrote
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && slot_re |-> s8_tag_q.slot != ptr_next)
+  else $error("vol_chol_ring: factor RAM read of the slot being written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire |-> (fac_read_q & fac_written_rd[ptr_q]) == fac_written_rd[ptr_q])
+  else $error("vol_chol_ring: factor RAM not read ahead of retirement");
 
   // Depth-2 pivots exist only at three and four layers
   assert property (@(posedge clk_i) disable iff (!rst_ni) deep_fire |-> s8_nt > 3'd2)

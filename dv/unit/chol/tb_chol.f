@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/vol_pkg.sv
 rtl/vol_ram_sp.sv
+rtl/vol_ram_1r1w.sv
 rtl/vol_isq.sv
 rtl/vol_split_product.sv
 rtl/vol_gram_prep.sv
