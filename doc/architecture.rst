@@ -636,6 +636,70 @@ held write delays prep but not detection. In linear mode at ``NT`` of 3 and 4
 the slot is 4 cycles and prep takes 12 cycles per estimate, so a stream at
 one estimate per subcarrier and ``NSYM = 1`` runs at the prep rate.
 
+Factor ring storage
+~~~~~~~~~~~~~~~~~~~
+
+The factor ring of ``vol_chol`` has 13 context slots and visits one slot per
+cycle, so each slot comes round every 13 cycles. Per-slot state that is
+written once and read on a later visit is kept in register files with one
+read and one write port (``vol_ram_1r1w``), with the slot as the address.
+Every read is issued in the cycle before the cycle that uses it, so the
+pipeline timing and the results are those of a register array. The output
+queue of ``vol_chol`` keeps the channel and the factors of its six entries
+in the same way.
+
+.. list-table:: RAMs of the factor ring and the output queue
+   :header-rows: 1
+   :widths: 24 12 32 32
+
+   * - RAM
+     - Word (bits)
+     - Written
+     - Read
+   * - ``u_hs_ram``
+     - 672
+     - when the estimate enters the slot
+     - before each visit, used at retirement
+   * - ``u_work_in_ram``
+     - 560
+     - at each step, with the working matrix as issued
+     - at stage 9 of the step, then held in registers for the subtraction
+   * - ``u_work_out_ram``
+     - 560
+     - at stage 11, with the matrix after the Schur update
+     - before the next visit of the slot
+   * - ``g_fac_ram[t].u_fac_ram``
+     - 476
+     - at stage 8, with the whole ordering ``t`` including the new row
+     - before each visit, used at retirement
+   * - ``u_out_ram`` (6 words)
+     - 2,576
+     - at retirement
+     - for the head entry, from the cycle after its write
+
+The working matrix is kept twice because the issue and the write-back each
+need a read port in the same cycle.
+
+The ordering that a slot is building is staged in registers (476 bits per
+slot), and the staged ordering is written to its RAM with every row. The top
+row of an ordering is computed first and starts from zero. A flag per slot
+and ordering marks the orderings written since the estimate entered, and an
+ordering without its flag retires as zero. The depth-2 pivot takes ``l_21``
+from the staged ordering.
+
+The Gram matrix of each slot stays in registers (7,280 bits). The permutation
+into an ordering negates imaginary parts, which must not follow a macro
+output in the same cycle. A version that stored the negated parts beside the
+matrix passed the simulator but not the Verilator build of ``tb_chol``. The
+saved pivots (2,652 bits) are below the size at which the wrapper uses
+macros, so they stay in registers as well.
+
+In the macro build, a read of the word being written in the same cycle
+returns undefined data. The ring therefore never reads a slot in the cycle
+that slot is written, and the assertions in ``vol_chol_ring`` and
+``vol_chol`` check this rule. They also check that every word in use was
+read in the cycle before.
+
 Job end
 ~~~~~~~
 
