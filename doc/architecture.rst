@@ -1471,6 +1471,13 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - 2,157
      - +1
      - -85
+   * - ``vol_chol``
+     - 168,308
+     - 36,550
+     - 155 ``fakeregfile_32x46``
+     - 37,937
+     - -2
+     - -1,221
    * - ``vol_trellis``
      - 1,455,048
      - 184,781
@@ -1479,7 +1486,10 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +4
      - -95
 
-The other units have not been synthesized alone with these reports. In
+The latest path of ``vol_chol`` by the layout estimate runs inside
+``vol_chol_post`` (``cqinv_q`` to ``piv_prod_q``). With ideal clocks it runs
+from the ring pointer through the Gram slot select and the permutation to
+``s1_col_q``, where the unbuffered pointer fan-out dominates. The other units have not been synthesized alone with these reports. In
 ``vol_trellis`` the registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
