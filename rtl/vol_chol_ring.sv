@@ -80,6 +80,14 @@ module vol_chol_ring
     logic signed [NumCol-1:0][1:0][MatW-1:0] col;
   } isq_tag_t;
 
+  // Fields of a factor that the ring computes
+  typedef struct packed {
+    logic [MaxLayers-1:0][LW-1:0] l_diag;
+    logic [NumOff-1:0][1:0][LW-1:0] l_off;
+    logic [MaxLayers-1:0][IsqW-1:0] inv_m;
+    logic [MaxLayers-1:0][IsqExpW-1:0] inv_e;
+  } fac_rows_t;
+
   // ---------------------------------------------------------------------------
   // Orderings and step lists
   // ---------------------------------------------------------------------------
@@ -230,7 +238,7 @@ module vol_chol_ring
   meta_t [Slots-1:0] meta_q;
   mat_t [Slots-1:0] gram_q;
   mat_t work_cur;
-  vol_factor_t [Slots-1:0] stage_q;
+  fac_rows_t [Slots-1:0] stage_q;
   logic [Slots-1:0][MaxOrders-1:0] fac_written_q;
   logic [Slots-1:0][2:0][1:0][GW-1:0] dsave_q;
 
@@ -248,7 +256,7 @@ module vol_chol_ring
   logic [SlotRange-1:0] last_rd;
   meta_t [SlotRange-1:0] meta_rd;
   mat_t [SlotRange-1:0] gram_rd;
-  vol_factor_t [SlotRange-1:0] stage_rd;
+  fac_rows_t [SlotRange-1:0] stage_rd;
   logic [SlotRange-1:0][MaxOrders-1:0] fac_written_rd;
   logic [SlotRange-1:0][3:0][1:0][GW-1:0] dsave_rd;
 
@@ -592,10 +600,10 @@ module vol_chol_ring
   // whole ordering is written to its RAM with every row. The top row of an
   // ordering comes first and starts from zero.
   logic s8_first;
-  vol_factor_t fac_row;
+  fac_rows_t fac_row;
   logic [MaxOrders-1:0] fac_re;
   logic [MaxOrders-1:0] fac_read_q;
-  vol_factor_t [MaxOrders-1:0] fac_rdata;
+  fac_rows_t [MaxOrders-1:0] fac_rdata;
   vol_factor_t [MaxOrders-1:0] fac_ret;
 
   assign s8_first = s8_tag_q.row == LayerW'(nt_rd[s8_tag_q.slot] - 3'd1);
@@ -621,7 +629,7 @@ module vol_chol_ring
     assign fac_re[t] = slot_re && fac_written_rd[ptr_next][t];
 
     vol_ram_1r1w #(
-        .Width($bits(vol_factor_t)),
+        .Width($bits(fac_rows_t)),
         .Depth(Slots)
     ) u_fac_ram (
         .clk_i  (clk_i),
@@ -632,9 +640,19 @@ module vol_chol_ring
         .raddr_i(ptr_next),
         .rdata_o(fac_rdata[t])
     );
+  end
 
-    // Orderings left out of the estimate retire as zero
-    assign fac_ret[t] = fac_written_rd[ptr_q][t] ? fac_rdata[t] : '0;
+  // Retire orderings left out of the estimate as zero
+  always_comb begin
+    fac_ret = '0;
+    for (int t = 0; t < MaxOrders; t++) begin
+      if (fac_written_rd[ptr_q][t]) begin
+        fac_ret[t].l_diag = fac_rdata[t].l_diag;
+        fac_ret[t].l_off  = fac_rdata[t].l_off;
+        fac_ret[t].inv_m  = fac_rdata[t].inv_m;
+        fac_ret[t].inv_e  = fac_rdata[t].inv_e;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
