@@ -688,11 +688,12 @@ ordering without its flag retires as zero. The depth-2 pivot takes ``l_21``
 from the staged ordering.
 
 The Gram matrix of each slot stays in registers (7,280 bits). The permutation
-into an ordering negates imaginary parts, which must not follow a macro
-output in the same cycle. A version that stored the negated parts beside the
-matrix passed the simulator but not the Verilator build of ``tb_chol``. The
-saved pivots (2,652 bits) are below the size at which the wrapper uses
-macros, so they stay in registers as well.
+into an ordering negates imaginary parts, and a negation must not follow a
+macro output in the same cycle. Storing the negated parts beside the matrix
+avoids this, but that version failed ``make t-tb_chol-verilator`` while it
+passed ``make t-tb_chol-sim``, and the cause has not been found. The saved
+pivots (2,652 bits) are below the size at which the wrapper uses macros, so
+they stay in registers as well.
 
 In the macro build, a read of the word being written in the same cycle
 returns undefined data. The ring therefore never reads a slot in the cycle
@@ -1472,12 +1473,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +1
      - -85
    * - ``vol_chol``
-     - 168,308
-     - 36,550
-     - 155 ``fakeregfile_32x46``
-     - 37,937
-     - -2
-     - -1,221
+     - 165,396
+     - 34,977
+     - 148 ``fakeregfile_32x46``
+     - 36,556
+     - +10
+     - -1,164
    * - ``vol_trellis``
      - 1,455,048
      - 184,781
@@ -1486,10 +1487,9 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +4
      - -95
 
-The latest path of ``vol_chol`` by the layout estimate runs inside
-``vol_chol_post`` (``cqinv_q`` to ``piv_prod_q``). With ideal clocks it runs
-from the ring pointer through the Gram slot select and the permutation to
-``s1_col_q``, where the unbuffered pointer fan-out dominates. The other units have not been synthesized alone with these reports. In
+The latest path of ``vol_chol`` runs from the ring pointer through the Gram
+slot select and the permutation to ``s1_col_q``, by both figures. With ideal
+clocks the unbuffered fan-out of the pointer dominates it. The other units have not been synthesized alone with these reports. In
 ``vol_trellis`` the registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
