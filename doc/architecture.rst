@@ -405,7 +405,10 @@ entry:
 A held write stalls only the prep path, and the older group's reads never
 depend on it, because every read command of its last symbol was issued before
 the channel read of the newer group. This rule also bounds the number of group
-contexts that ``vol_ingest`` holds before their first token to three.
+contexts that ``vol_ingest`` holds before their first token to four (for
+example the groups ``a``, ``b``, ``z`` and the one after ``z`` below, from the
+record of the last until the first token of ``a``), which is the depth of its
+context FIFO.
 
 Factor buffer ports
 ~~~~~~~~~~~~~~~~~~~
@@ -554,14 +557,19 @@ group before it:
   as the group's first channel record is in.
 * ``vol_gram`` holds one header beside the open group and forms its loading
   in the two cycles after it takes the header. It opens the new group with
-  the last estimate of the open one. A header must arrive at least three
-  cycles ahead of the group's first estimate, which the whitening pipeline
-  of the estimates covers.
+  the last estimate of the open one, or as soon as the loading is formed
+  when no group is open. An estimate waits until its group is open, so a
+  header that arrives fewer than three cycles ahead of its group's first
+  estimate costs those cycles. That happens only when prep waits for memory,
+  where the estimate stream has gaps anyway.
 * ``vol_chol`` holds one header beside the open group in the same way, forms
   the group constants while the estimates of the open group enter the ring,
   and opens the new group with the last Gram record of the open one. Its
-  constants go to ``vol_chbuf`` at the release of the older group of the
-  half, which happens long before the group's first factor write.
+  constants go to ``vol_chbuf`` as soon as they are formed, ahead of the
+  group's first entry. ``vol_chbuf`` keeps them in the constant slot of the
+  half's newer group, which has been free since the half's previous release,
+  so a port that reads ahead into the newer group finds them there even while
+  port 2 holds the release back.
 
 Note that the factor ring does not absorb a gap in the Gram stream. A late
 estimate waits for the next context slot that retires, so a gap of a single

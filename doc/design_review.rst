@@ -4,7 +4,13 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan added five
-more cases (R2-1 to R2-5). The table gives each failing case, its severity, the
+more cases (R2-1 to R2-5). The change that took the factors off the per-RE
+records (the three read ports of ``vol_chbuf``, the table lines of
+``vol_llr`` and the Gram unit's early header) was reviewed the same way from
+the requirements and ``doc/architecture.rst`` alone, which added R3-1 to
+R3-3. Its review worked the ports and the release against short groups,
+port contention at the densest shapes, the store slots, mode changes, a
+poisoned job and a reset, and found no other fault. The table gives each failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 as "planned" does not exist yet, and its finding is open until it runs.
 
@@ -186,3 +192,41 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - ``tb_short_streams`` (``make test``): 16 jobs of NSC 48, 60 and 96
        at NSYM 1 and densities 1, 2 and 4 against 4.00 cycles/RE between
        the first and last job end, and ``short_groups`` in ``tb_top_sim``.
+   * - R3-1
+     - high
+     - With groups of three estimates, ports 0 and 1 run into the next group
+       of a half while port 2 is held by write backpressure, and read its
+       first entries. If the group constants reached ``vol_chbuf`` only at the
+       release of the older group, those reads would take the older job's
+       noise exponent and ``mcq2``.
+     - The specification said so, but the RTL already sends the constants as
+       soon as ``vol_chol`` forms them, into the slot of the half's newer
+       group, and a read of the newer group waits for both its entry and its
+       constants. The text of ``doc/architecture.rst`` now says this.
+     - ``tb_chbuf_sim`` and ``tb_chbuf_verilator``: ports 0 and 1 read ahead
+       into the next group of a half some 2,000 times per run, and every
+       response's constants are compared with those of its own group.
+       ``chbuf_owner`` (``make formal``). ``tb_dense`` (``make test``): jobs of
+       different modes and noise levels back to back under random
+       backpressure.
+   * - R3-2
+     - medium
+     - When prep waits for memory, a group's header can reach ``vol_gram``
+       only one or two cycles before its first estimate, fewer than the two
+       cycles it needs for the loading, and no group is open to close.
+     - An estimate waits until its group is open, and ``vol_gram`` opens a
+       group as soon as its loading is formed when no group is open. This
+       was the RTL's behaviour, and the specification now states it.
+     - The gap-free group switch test of ``tb_chol`` (headers offered early
+       and late, NT 1 to 4), and ``tb_short_streams`` at NSC 12, where prep
+       waits for memory (``make test``).
+   * - R3-3
+     - low
+     - The specification bounded the group contexts of ``vol_ingest``
+       before their first token to three, but the prep command rule allows
+       four (groups ``a``, ``b``, ``z`` and the one after ``z``).
+     - The bound is four, which is the depth of the context FIFO of
+       ``vol_ingest``. The text now says four.
+     - The FIFO's push assertion (``assert_push_has_room``, bound into every
+       ``vol_dma_fifo``) in every top-level run, and ``tb_short_streams``
+       at NSC 12 (``make test``).
