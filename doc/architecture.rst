@@ -1524,39 +1524,102 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - Area (um2)
      - Slack, layout estimate (ps)
      - Slack, ideal clocks (ps)
+   * - ``vol_csr``
+     - 8,379
+     - 2,315
+     - 10
+     - 2,086
+     - +682
+     - +747
    * - ``vol_mon``
-     - 15,253
-     - 3,264
+     - 17,701
+     - 3,776
      - 0
-     - 2,157
-     - +1
-     - -85
+     - 2,511
+     - +6
+     - -146
+   * - ``vol_seq``
+     - 27,302
+     - 7,344
+     - 0
+     - 4,365
+     - +31
+     - -117
+   * - ``vol_dma``
+     - 48,994
+     - 11,232
+     - 11
+     - 8,803
+     - +433
+     - +324
+   * - ``vol_ingest``
+     - 166,154
+     - 29,175
+     - 0
+     - 24,517
+     - +11
+     - -177
+   * - ``vol_gram``
+     - 106,290
+     - 20,728
+     - 0
+     - 15,497
+     - +5
+     - -301
    * - ``vol_chol``
      - 165,396
      - 34,977
-     - 148 ``fakeregfile_32x46``
+     - 148
      - 36,556
      - +10
      - -1,164
+   * - ``vol_chbuf``
+     - 10,687
+     - 1,354
+     - 26
+     - 40,847
+     - +799
+     - +688
    * - ``vol_mf``
      - 192,524
      - 40,462
-     - 68 (62 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``)
+     - 68
      - 35,117
      - +50
      - -353
+   * - ``vol_llr``
+     - 290,227
+     - 51,135
+     - 14
+     - 41,758
+     - +11
+     - -289
+   * - ``vol_sweep``
+     - 479,399
+     - 45,552
+     - 68
+     - 67,823
+     - +5
+     - -231
    * - ``vol_trellis``
-     - 1,455,048
-     - 184,781
-     - 106 (96 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``)
-     - 235,565
-     - +4
-     - -95
+     - 1,412,510
+     - 178,741
+     - 124
+     - 231,347
+     - +15
+     - -189
+
+The units add up to 426,791 registers. ``vol_mf`` and ``vol_chol`` were
+synthesized after their stores moved into RAM wrappers, the other units on the
+merged RTL just before, and ``vol_trellis`` and ``vol_llr`` before the
+depth-first step issue and the fixed job end reached them, which changed
+neither unit's storage. Before the per-RE records changed, the full design had
+552,331 registers (``make synth``).
 
 The latest path of ``vol_chol`` runs from the ring pointer through the Gram
 slot select and the permutation to ``s1_col_q``, by both figures. With ideal
-clocks the unbuffered fan-out of the pointer dominates it. The other units have not been synthesized alone with these reports. In
-``vol_trellis`` the registers divide as follows.
+clocks the unbuffered fan-out of the pointer dominates it. In ``vol_trellis``
+the registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1
@@ -1565,15 +1628,16 @@ clocks the unbuffered fan-out of the pointer dominates it. The other units have 
      - Registers
      - Largest groups
    * - ``u_mac``
-     - 51,712
-     - ``m3_product_q`` (7,169), five part and sum stages of 3,968 each
+     - 51,711
+     - ``m3_product_q`` (7,168), five part and sum stages of 3,968 each
    * - ``u_lanes``
      - 45,930
      - lane inputs ``lane_q`` (22,272), errors (7,680), base metrics
        (5,632), metrics (5,120), pass tables ``tab_q`` (4,640)
    * - ``u_drive``
-     - 42,196
-     - lane inputs ``lane_q`` (22,272), ``hold_q`` (4,800), ``pos_q`` (3,221)
+     - 36,157
+     - lane inputs ``lane_q`` (22,272), ``pos_q`` (3,221), ``set_buf_q``
+       (2,192)
    * - ``u_select``
      - 21,109
      - merge tree data (18,704)
@@ -1590,8 +1654,7 @@ clocks the unbuffered fan-out of the pointer dominates it. The other units have 
 The lanes, the selection tree, the partial sum update and the last depth
 drive no net wider than 905 pins (``stage1_step_q`` of the last depth, the
 modulation select of its second fold). The wider nets of the unit are set by
-``vol_trellis_drive`` and the RE fields at its input (see
-``doc/known_issues.rst``).
+the step buffers of ``vol_trellis_drive`` (see ``doc/known_issues.rst``).
 
 Departures from the plan
 ------------------------

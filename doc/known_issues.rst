@@ -14,11 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage in CI
-     - ``make coverage`` runs on its own, and ``.ci/run`` does not call it
-       yet. It took 19 minutes on eight shared cores, most of it the
-       top-level build with coverage, and it fails on cover points that no
-       test reaches (see Failing tests).
    * - Proofs only bounded
      - The write path (``dma_wr_bmc14``) is proved to a depth of 14 cycles
        only, because its properties have no inductive set, and a full
@@ -70,28 +65,28 @@ Failing tests
        channel (6.1 times the bound) and passes at seeds 1 and 3 (worst 0.73
        of the bound), for the reason given under ``chol_accuracy``.
    * - ``mutants``
-     - Four mutants survive their tests, and by reading none of them can
-       change an output. m04 (``<`` to ``<=`` in the survivor count of
-       ``vol_seq``) gives the same value in both branches when they are
-       equal. Its eqy proof (``make mutants-equivalence``, SAT induction per
-       partition) passed in 7 minutes on the sequencer before the clean-up
-       of this version. On the current one, where the pending-group queue is
-       a ``vol_dma_fifo`` and the job-end entries are reset, it was stopped
-       after 28 minutes with 1,957 of 3,520 partitions proved and none
-       failed. m32 (``&&`` to ``||`` in the buffer load of the trellis
-       driver's stage B) also loads the step buffers in idle cycles, but they
-       are read only in the cycle after a valid first pass, which loads them
-       in both versions. m34 (``<`` to ``<=`` in the least-of-two function of
-       ``vol_trellis_last``) returns one of two equal keys, and the key is
-       all that the function returns. m51 (``<`` to ``<=`` in the item limit
-       of the normalized covariance in ``vol_ingest_whiten``) reaches item
-       10, which is neither a diagonal nor an off-diagonal entry, so nothing
-       is stored. Their eqy runs at 256 lanes did not finish on a loaded
-       machine (m34 one partition with abc pdr after 27 minutes, m32 stopped
-       on the memories of the RAM wrappers, m51 about 5 minutes for each of
-       about 70 partitions). m29 and m23 are proved and m10 and m19 hold the
-       two waivers. m37 does not build and m11's line is gone, so both rows
-       left the table.
+     - Survivors of ``dv/mutants/mutants.csv`` that are neither proved nor
+       waived (``make test``, ``mutants``). m32 (``&&`` to ``||`` in the
+       buffer load of the trellis driver's stage B) also loads the step
+       buffers in idle cycles, but they are read only in the cycle after a
+       valid first pass, which loads them in both versions. m51 (``<`` to
+       ``<=`` in the item limit of the normalized covariance in
+       ``vol_ingest_whiten``) reaches item 10, which is neither a diagonal
+       nor an off-diagonal entry, so nothing is stored. Their proofs on the
+       unit alone did not close (``dv/mutants/README.rst``). Four rows drawn
+       over the new cost-stage lines of ``vol_llr_cost`` survive both the
+       default top-level test and the trellis jobs, and by reading none can
+       change an LLR: m62 (``<`` to ``<=`` in the bit loop of the line costs)
+       adds the weight of a bit that no level of the axis has, so every
+       level of the axis gets the same amount and every min-difference is
+       unchanged until a cost saturates; m63 (``<`` to ``<=`` in the level
+       limit) writes one table entry past the modulation's levels, which no
+       lane reads; m65 (``>`` to ``>=`` in the saturation of a line cost)
+       gives the same value when the sum equals the ceiling; m67 (``&&`` to
+       ``||`` in the rebuild factors) reaches only parts 0 and 1, which the
+       step tables never mark for a rebuild. No proof was run for these four.
+       m10 and m19 hold the two waivers, and m04, m23, m29 and m34 are
+       proved.
 
 Missed targets
 --------------
@@ -102,20 +97,32 @@ Missed targets
 
    * - Target
      - Best figure
+   * - Register budget of 350,000 at 256 lanes
+     - The units synthesized alone add up to about 426,000 registers: 178,741
+       in ``vol_trellis``, 51,135 in ``vol_llr``, 45,552 in ``vol_sweep``,
+       40,462 in ``vol_mf``, 34,977 in ``vol_chol``, 29,175 in
+       ``vol_ingest``, 20,728 in ``vol_gram``, 11,232 in ``vol_dma`` and
+       14,789 in ``vol_seq``, ``vol_mon``, ``vol_csr`` and ``vol_chbuf``
+       (``make synth-units``, run on each unit after its last change of this
+       version except ``vol_trellis`` and ``vol_llr``, which were run before
+       the depth-first issue and the narrow records reached them). The per-RE records no longer carry
+       group data and the stores of ``vol_dma``, ``vol_chol`` and ``vol_mf``
+       sit in RAM wrappers, which took the sum down from about 552,000. The
+       next cuts are known: the lane inputs are registered three times
+       (``lane_q`` of ``vol_sweep`` and of the trellis drive, 21,760 and
+       22,272 bits, and the lanes' own input registers, 22,272), where one
+       register after the owner select would do, the selection tree holds
+       18,704 bits, and the MAC array's pipeline (51,711) carries every
+       survivor's partial sums through seven stages.
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
      - The Gram unit and the factor ring each take one estimate per 4 cycles
-       at ``NT <= 2``, so 48 estimates take 192 cycles without the latency.
-       The preparation of a group now overlaps the previous group and the
-       whitening runs one group ahead, so short streams of 48 and 96
-       subcarriers reach four cycles per RE, but a stream whose groups are
-       48 and 12 subcarriers has no margin for the group switches.
-   * - Linear mode at ``NT`` of 3 and 4 with one estimate per subcarrier and
-       one symbol
-     - About 11 cycles/RE (measured during design with a directed run, not
-       printed by ``make test``). Detection takes 4 cycles per RE, but the
-       preparation of 3 and 4 layers takes one estimate per 12 cycles, as the
-       specification sizes it, so such jobs wait for their factors.
+       at ``NT <= 2``, so 48 estimates take 192 cycles plus a latency of 76.
+       The prep of a group overlaps the detection of the group before it and
+       a group switch costs no estimate slot, so every short stream with a
+       target runs at 4.000 cycles/RE (``make test``, ``tb_short_streams``),
+       but prep has no rate margin at one estimate per subcarrier, and any
+       new gap in the estimate stream would show at once.
 
 Weaknesses
 ----------
@@ -151,48 +158,43 @@ Weaknesses
        ``DELTA`` 16, 11 at 0x400). The pivots are floored and flagged as
        specified, and the RTL matches the model, but such a group's LLRs are
        not those of exact whitening.
-   * - Recovery counts of long jobs
-     - ``RECOVERIES`` of the status record is 16 bits and saturates. With
-       the purge on, every symbol above the threshold counts, so a long
-       256-QAM job at four layers can pass 65,535, and ``CNT_RECOVERIES``
-       then adds the saturated value.
    * - Wide nets of the trellis lane drive
-     - In ``vol_trellis`` synthesized alone, the nets below still drive
-       thousands of pins, counted through the buffers and inverters of
-       synthesis. The router must build a tree on each of them. The fix is the
-       same as for the lane owner, a registered copy per group of lanes.
+     - In ``vol_trellis`` synthesized alone (``make synth-units``), the
+       nets below still drive thousands of pins, counted through the buffers
+       and inverters of synthesis. The router must build a tree on each of
+       them. The fix is the same as for the lane owner, a registered copy per
+       group of lanes.
 
-       * the input handshake of ``vol_trellis_drive`` (10,841 pins), from
-         ``re_valid_i``, ``llr_credit_i`` and the intake registers;
-       * ``b_q`` and ``b_valid_q`` of the drive (5,984 pins) and ``c_q`` with
-         ``c_valid_q`` (3,190 pins);
-       * single bits of ``c_q`` (up to 3,012 pins each) and the decode of
-         ``c_q[36:35]`` (up to 2,821 pins);
-       * two bits of the RE input ``re_i`` (``re_i[8802:8801]``, 3,201 pins),
-         decoded by the intake.
+       * ``b_q`` with ``b_valid_q`` of the drive (5,832 pins);
+       * ``c_q`` with ``c_valid_q`` (3,190 pins), single bits of ``c_q`` (up
+         to 2,879 pins each) and the decode of ``c_q[36:35]`` (2,902 pins).
    * - Arrays read past their end in the netlist
      - The synthesis front end still warns that reads of arrays whose size is
-       not a power of two can pass their end in ``vol_chol``,
-       ``vol_dma_fifo`` (the write path's 20-beat buffer), ``vol_chbuf`` and
-       the register arrays of ``vol_ram_sp`` and ``vol_ram_1r1w`` (depths 48
-       and 14). Their pointers wrap or are checked by assertions, so no such
+       not a power of two can pass their end in ``vol_chol``, ``vol_chbuf``
+       and the register arrays of ``vol_ram_sp`` and ``vol_ram_1r1w`` (depths
+       such as 6, 13, 14, 20 and 48). Their pointers wrap or are checked by assertions, so no such
        read happens in operation, but the netlist is free to return any value
        there. The other units' arrays were padded to their index range.
    * - Timing margin
-     - ``make synth`` meets 320 MHz by the synthesis tool's layout estimate
-       with 51 ps to spare (3,377,210 cells), but with ideal clocks before
-       repair the worst path misses by 575 ps and the total negative slack
-       is 1,084 ns. The worst paths run from the slicer's item register in
-       ``vol_llr_cost`` to the occupancy of the matched-filter side FIFO
-       (the ready chain from the LLR stage back into ``vol_mf``, -575 ps),
-       from ``kw9_q`` to ``kappa_q`` in ``vol_chol_post`` (-385 ps), into the
-       high partial products of ``vol_gram_mf`` (-360 ps) and into the work
-       registers of ``vol_chol_ring`` (-358 ps). The ready chain needs a
-       register slice between the two units, and the others one more stage
-       each, which are not built. The per-bit minima of ``vol_llr_out``,
-       which missed by 350 ps before, now take two stages and are no longer
-       among the 20 worst endpoints.
-       ``vol_trellis`` synthesized alone (``make synth-units``) meets by the
-       layout estimate with 4 ps to spare, and misses by 95 ps with ideal
-       clocks, on paths from the survivor registers into the products of the
-       partial sum update.
+     - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
+       layout estimate, with 5 to 799 ps to spare (``make synth-units``).
+       With ideal clocks and unbuffered wires before repair the worst paths
+       miss: by 1,164 ps in ``vol_chol``, from the ring pointer through the
+       select of the Gram slots and the permutation into ``s1_col_q``, whose
+       unbuffered fan-out dominates it (reading the selected slot into a
+       register a cycle ahead would take the select off the path), by 353 ps
+       in ``vol_mf`` (the rounding stage of substitution), by 301 ps in
+       ``vol_gram`` (the high partial products of the matched filter), by
+       289 ps in ``vol_llr`` (the line costs), by 231 ps in ``vol_sweep``
+       and by 189 ps in ``vol_trellis``. The ready chain from the LLR stage
+       back into the matched-filter FIFO is gone, because ``vol_llr`` takes
+       its records through a registered input FIFO. No routed layout exists
+       yet, so none of these figures is a timing verdict.
+   * - Macro count of the RAM wrappers
+     - The wrappers pick each macro shape by its footprint with the
+       placement halo, so shallow stores become many narrow register-file
+       macros: 148 ``fakeregfile_32x46`` in ``vol_chol`` (stores of 6 and 13
+       words) and 68 in ``vol_mf``. A slice store of the sweep that would
+       have taken 90 two-word macros was left in registers. The shape rule
+       needs a cost per instance so that few, wide macros win, which the
+       layout will need.

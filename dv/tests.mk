@@ -160,6 +160,13 @@ test-mutants: $(LOGS)/expected.txt $(MUTANT_TESTS:%=t-%-sim)
 # The linear test is also a bench, so that mutants of linear mode can name it
 $(eval $(call bench,tb_linear,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=linear))
 
+# The trellis jobs are also a bench, so that mutants of the trellis tables can name it
+$(eval $(call bench,tb_trellis_top,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) \
+	+test=trellis$$(comma)trellis_exhaustive$$(comma)trellis_recovery))
+
+# The short streams are also a bench, so that mutants of the preparation rate can name it
+$(eval $(call bench,tb_streams,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=short_streams))
+
 # Top-level testbench in Verilator at 64 lanes, from a random start state. It
 # is built once with coverage, and every run writes its data beside its log.
 # Its model library is built in a folder of its own, so that this build never
