@@ -1614,7 +1614,10 @@ synthesized after their stores moved into RAM wrappers, the other units on the
 merged RTL just before, and ``vol_trellis`` and ``vol_llr`` before the
 depth-first step issue and the fixed job end reached them, which changed
 neither unit's storage. Before the per-RE records changed, the full design had
-552,331 registers (``make synth``).
+552,331 registers (``make synth``). With the new records, and before the
+factor ring's stores moved into RAM wrappers, it had 3,057,662 cells, 472,146
+registers and 313 macros, and met 3,125 ps by the layout estimate with 26 ps to
+spare and missed by 410 ps with ideal clocks (``make synth``).
 
 The latest path of ``vol_chol`` runs from the ring pointer through the Gram
 slot select and the permutation to ``s1_col_q``, by both figures. With ideal

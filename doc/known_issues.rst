@@ -108,6 +108,8 @@ Missed targets
        the depth-first issue and the narrow records reached them). The per-RE records no longer carry
        group data and the stores of ``vol_dma``, ``vol_chol`` and ``vol_mf``
        sit in RAM wrappers, which took the sum down from about 552,000. The
+       full design had 472,146 registers before the factor ring's stores
+       moved (``make synth``). The
        next cuts are known: the lane inputs are registered three times
        (``lane_q`` of ``vol_sweep`` and of the trellis drive, 21,760 and
        22,272 bits, and the lanes' own input registers, 22,272), where one
@@ -186,7 +188,11 @@ Weaknesses
        in ``vol_mf`` (the rounding stage of substitution), by 301 ps in
        ``vol_gram`` (the high partial products of the matched filter), by
        289 ps in ``vol_llr`` (the line costs), by 231 ps in ``vol_sweep``
-       and by 189 ps in ``vol_trellis``. The ready chain from the LLR stage
+       and by 189 ps in ``vol_trellis``. The full design, synthesized before
+       the factor ring's stores moved, meets by the layout estimate with 26
+       ps to spare, and with ideal clocks misses by 410 ps in the rounding
+       stage of substitution in ``vol_mf``, with a total negative slack of
+       1,549 ns (``make synth``). The ready chain from the LLR stage
        back into the matched-filter FIFO is gone, because ``vol_llr`` takes
        its records through a registered input FIFO. No routed layout exists
        yet, so none of these figures is a timing verdict.
