@@ -47,18 +47,6 @@ Failing tests
        4.3e-5 and the failures from about ten per seed to at most one. The
        reference model has the same arithmetic, so the RTL matches it bit for
        bit.
-   * - ``make coverage``
-     - Lines (96.2%) and branches (97.8%) are above 90% after the 67
-       exclusions of ``dv/coverage_exclusions.txt``, but 7 of the 135 cover
-       points of ``dv/test_plan.rst`` are never hit (``make coverage``, seed
-       1). Descriptor checks 2, 4, 11, 13 and 14 (``field[N]``) are missed
-       because the ``malformed`` test breaks random fields in three rounds
-       only. ``noise_white`` is missed because the job generator always draws
-       off-diagonal covariance entries. ``reads_full`` (16 read bursts
-       outstanding) is reached by the 256-lane runs in the simulator but not
-       by the 64-lane coverage build. The three throughput tests are left out
-       of the coverage runs, because their targets hold at 256 lanes only and
-       a failing Verilator run writes no data.
    * - ``factor_bound``
      - Measures the unit test's factor bound on the model's own factors over
        the same channel classes. It fails at seed 2 on one nearly collinear
