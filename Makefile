@@ -195,11 +195,13 @@ endef
 M29_SED := 's/rounded > PivProdW/rounded >= PivProdW/'
 M04_SED := 's/survivors = (paths < PathW/survivors = (paths <= PathW/'
 M34_SED := 's/return (second < first) ? second : first;/return (second <= first) ? second : first;/'
+M70_SED := "s/out_read_q <= 1'b0;/out_read_q <= 1'b1;/"
 
 mutants-equivalence:
 	$(call mutant_eqy,m29,rtl/vol_chol_post.sv,$(M29_SED))
 	$(call mutant_eqy,m04,rtl/vol_seq.sv,$(M04_SED))
 	$(call mutant_eqy,m34,rtl/vol_trellis_last.sv,$(M34_SED))
+	$(call mutant_eqy,m70,rtl/vol_chol.sv,$(M70_SED))
 
 clean:
 	rm -rf $(BUILD)
