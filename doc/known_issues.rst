@@ -73,7 +73,7 @@ Failing tests
        gives the same value when the sum equals the ceiling; m67 (``&&`` to
        ``||`` in the rebuild factors) reaches only parts 0 and 1, which the
        step tables never mark for a rebuild. No proof was run for these four.
-       m10 and m19 hold the two waivers, and m04, m23, m29 and m34 are
+       m10 and m19 hold the two waivers, and m04, m23, m29, m34 and m70 are
        proved.
 
 Missed targets
