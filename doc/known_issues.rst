@@ -73,8 +73,9 @@ Failing tests
        gives the same value when the sum equals the ceiling; m67 (``&&`` to
        ``||`` in the rebuild factors) reaches only parts 0 and 1, which the
        step tables never mark for a rebuild. No proof was run for these four.
-       m10 and m19 hold the two waivers, and m04, m23, m29, m34 and m70 are
-       proved.
+       m19 holds the one waiver, m04, m23, m29, m34 and m70 are proved, and
+       m10, waived before, is now killed by an assertion of the RAM wrapper
+       in ``tb_chol``.
 
 Missed targets
 --------------
@@ -104,6 +105,15 @@ Missed targets
        register after the owner select would do, the selection tree holds
        18,704 bits, and the MAC array's pipeline (51,711) carries every
        survivor's partial sums through seven stages.
+   * - ``.ci/run`` within 60 minutes on two processors
+     - Not measured on two processors. ``.ci/run`` on a clean clone with
+       eight processors took 2,031 s and 8,092 processor seconds (``make
+       test`` 957 s and 5,239, ``make formal`` 722 s and 1,585, ``make
+       coverage`` 227 s and 1,139), which on two processors is at least 67
+       minutes (``.ci/run`` prints both figures for every step). Most of it is ``make test`` (the simulator's
+       top-level runs at 256 lanes, the 64-lane Verilator build with
+       coverage, and the 69 mutants), then the formal proofs and the unit
+       coverage builds.
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
      - The Gram unit and the factor ring each take one estimate per 4 cycles
