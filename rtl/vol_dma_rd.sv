@@ -130,17 +130,24 @@ module vol_dma_rd
   logic [OutCountW-1:0] out_count;
   burst_t out_head;
 
-  // Pick a stream round robin
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = rr_q;
+  // Find the first valid stream at or after a start, and whether there is one
+  function automatic logic [StreamW:0] round_robin(logic [NumStreams-1:0] valid,
+                                                   logic [StreamW-1:0] first);
+    logic found;
+    logic [StreamW-1:0] index;
+    found = 1'b0;
+    index = first;
     for (int i = 0; i < NumStreams; i++) begin
-      if (!pick_valid && req_valid[StreamW'(32'(rr_q)+i)]) begin
-        pick_valid = 1'b1;
-        pick = StreamW'(32'(rr_q) + i);
+      if (!found && valid[StreamW'(32'(first)+i)]) begin
+        found = 1'b1;
+        index = StreamW'(32'(first) + i);
       end
     end
-  end
+    return {found, index};
+  endfunction
+
+  // Pick a stream round robin
+  assign {pick_valid, pick} = round_robin(req_valid, rr_q);
 
   // Issue only with a free tracking entry
   assign issue = pick_valid && !ar_full && !out_full;
@@ -267,16 +274,7 @@ module vol_dma_rd
   logic load_any;
 
   // Grant the buffer read port round robin
-  always_comb begin
-    load_any  = 1'b0;
-    load_pick = load_rr_q;
-    for (int i = 0; i < NumStreams; i++) begin
-      if (!load_any && load_valid[StreamW'(32'(load_rr_q)+i)]) begin
-        load_any  = 1'b1;
-        load_pick = StreamW'(32'(load_rr_q) + i);
-      end
-    end
-  end
+  assign {load_any, load_pick} = round_robin(load_valid, load_rr_q);
 
   always_comb begin
     load_grant = '0;
