@@ -2,7 +2,6 @@
 rtl/vol_pkg.sv
 rtl/vol_trellis_pkg.sv
 rtl/vol_rst_sync.sv
-rtl/vol_clk_gate.sv
 rtl/vol_ram_sp.sv
 rtl/vol_ram_1r1w.sv
 rtl/vol_csr.sv

@@ -27,7 +27,9 @@ module vol_ram_1r1w #(
   localparam int unsigned ShapeWidth[Shapes] = '{46, 64, 64};
 
   // A shape costs its footprint with the 2 um placement halo on every side
-  // (0.01 um^2 units), so that a few large macros win over many small ones
+  // (0.01 um^2 units). Every instance adds 250 um^2 for its power straps and
+  // pin access, so that few, full macros win over many narrow ones.
+  localparam int unsigned InstanceCost = 25000;
   localparam int unsigned ShapeCost[Shapes] = '{20966, 39552, 46474};
 
   function automatic int unsigned pick_shape();
@@ -41,7 +43,7 @@ module vol_ram_1r1w #(
     for (int unsigned shape = 0; shape < Shapes; shape++) begin
       cols = (Width + ShapeWidth[shape] - 1) / ShapeWidth[shape];
       rows = (Depth + ShapeDepth[shape] - 1) / ShapeDepth[shape];
-      cost = 64'(cols) * 64'(rows) * 64'(ShapeCost[shape]);
+      cost = 64'(cols) * 64'(rows) * 64'(ShapeCost[shape] + InstanceCost);
       if (cost < best_cost) begin
         best = shape;
         best_cost = cost;
