@@ -12,7 +12,7 @@ sim_run_random = $(SIM) sim -f $(1) $(2) --top $(3) --seed $(4) --two-state=rand
 # Synthesis front end: elaborate and refuse latches, loops, undriven and multiply driven nets
 #   $(call elab_run,TOP,FILELIST)
 SYNTH ?= gatesyn
-elab_run = $(SYNTH) lint --top $(1) --rules chip --no-latches --blackbox vol_clk_gate -f $(2)
+elab_run = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2)
 
 # Versions of the tools, for the build record
 tool_versions = $(SIM) --version; $(SYNTH) --version
