@@ -105,6 +105,45 @@ proc net_source {net depth} {
   return $text
 }
 
+# Name the registers, ports and macros in the input cone of a gate, folded to
+# their variable with every index as [*]. The walk stops at a register and
+# after eight gate levels.
+proc cone_registers {net} {
+  set seen [dict create]
+  set names [dict create]
+  set frontier [list [list $net 0]]
+  while {[llength $frontier] > 0} {
+    set frontier [lassign $frontier item]
+    lassign $item current level
+    set key [get_full_name $current]
+    if {[dict exists $seen $key]} {
+      continue
+    }
+    dict set seen $key 1
+    set pin [net_driver $current]
+    if {$pin eq ""} {
+      continue
+    }
+    if {[$pin is_top_level_port]} {
+      dict set names "port [regsub -all {\[[0-9]+\]} [get_full_name $pin] {[*]}]" 1
+      continue
+    }
+    set cell [$pin instance]
+    if {[regexp {DFF|DLL|DHL|fakeram|fakeregfile} [get_property $cell ref_name]]} {
+      set name [regsub {\$.*$} [string map {\\ {}} [get_full_name $cell]] {}]
+      dict set names [regsub -all {\[[0-9]+\]} $name {[*]}] 1
+      continue
+    }
+    if {$level >= 8} {
+      continue
+    }
+    foreach input [cell_inputs $cell] {
+      lappend frontier [list $input [expr {$level + 1}]]
+    }
+  }
+  return [lsort [dict keys $names]]
+}
+
 # Print the widest trees, starting from the nets of a fan-out report. Tie cells are left out,
 # because the router places one beside each group of loads.
 proc report_wide_nets {report count} {
@@ -133,7 +172,11 @@ proc report_wide_nets {report count} {
       break
     }
     lassign $row sinks name net
-    puts "synth: fanout $sinks net $name source [net_source $net 1]"
+    set source [net_source $net 1]
+    if {[regexp { from \{} $source]} {
+      append source " registers {[join [cone_registers $net] {, }]}"
+    }
+    puts "synth: fanout $sinks net $name source $source"
     incr shown
   }
 }
