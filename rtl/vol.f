@@ -31,6 +31,7 @@ rtl/vol_chbuf.sv
 rtl/vol_mf_fifo.sv
 rtl/vol_mf_lin.sv
 rtl/vol_mf_thr.sv
+rtl/vol_mf_result.sv
 rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
 rtl/vol_llr_cost.sv
