@@ -49,8 +49,7 @@ module vol_mf
   // Stage of the label delay at which the unbiased estimate starts, so that
   // its three stages end at the join
   localparam int unsigned XtStart = QuadStages - 4;
-  localparam int unsigned LabelStoreDepth = 16;
-  localparam int unsigned LabelAddrW = $clog2(LabelStoreDepth);
+  localparam int unsigned ResultSlotW = $clog2(MfSlots);
 
   // Factor stores
   localparam int unsigned RowStoreDepth = 32;
@@ -68,6 +67,7 @@ module vol_mf
     vol_mod_e modulation;
     logic dfe_en;
     logic [StoreTagW-1:0] tag;
+    logic [ResultSlotW-1:0] slot;
     logic [MaxLayers-1:0][1:0][BW-1:0] b;
     logic [OffW-1:0][1:0][LW-1:0] l;
     logic [MaxLayers-1:0][IsqW-1:0] im;
@@ -103,13 +103,6 @@ module vol_mf
     vol_re_hdr_t re;
     logic [MaxLayers-1:0] erase;
   } side_t;
-
-  typedef struct packed {
-    vol_order_sol_t [MaxOrders-1:0] sol;
-    logic [MaxOrders-1:0][MetricW-1:0] quad;
-    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
-    logic [MaxLayers-1:0][LinWeightW-1:0] weight;
-  } result_t;
 
   // ---------------------------------------------------------------------------
   // Constant tables
@@ -205,6 +198,8 @@ module vol_mf
   logic [HoldW-1:0] hold_rd_q;
   logic [ChbReadLatency-1:0] pend_valid_q;
   logic [ChbReadLatency-1:0][HoldW-1:0] pend_slot_q;
+  // One load enable per ordering and per slot, plus one for the shared fields
+  (* keep *) logic [HoldDepth-1:0][MaxOrders:0] land_copy_q;
   logic take;
   logic head_valid;
   vol_re_mf_t head;
@@ -246,13 +241,36 @@ module vol_mf
     end
   end
 
+  // Decode the slot of each response a cycle early, into copies that each
+  // load a part of the held factors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_copy_q <= '0;
+    end else begin
+      for (int h = 0; h < HoldDepth; h++) begin
+        land_copy_q[h] <= {(MaxOrders + 1){
+          pend_valid_q[ChbReadLatency-2] && (pend_slot_q[ChbReadLatency-2] == HoldW'(h))
+        }};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     pend_slot_q <= {pend_slot_q[ChbReadLatency-2:0], hold_wr_q};
     if (take) begin
       hold_re_q[hold_wr_q] <= re_i;
     end
-    if (chb_rsp_valid_i) begin
-      hold_fac_q[pend_slot_q[ChbReadLatency-1]] <= rsp_factors;
+    for (int h = 0; h < HoldDepth; h++) begin
+      for (int t = 0; t < MaxOrders; t++) begin
+        if (land_copy_q[h][t]) begin
+          hold_fac_q[h].fac[t] <= rsp_factors.fac[t];
+        end
+      end
+      if (land_copy_q[h][MaxOrders]) begin
+        hold_fac_q[h].pivot <= rsp_factors.pivot;
+        hold_fac_q[h].erase <= rsp_factors.erase;
+        hold_fac_q[h].mcq2  <= rsp_factors.mcq2;
+      end
     end
   end
 
@@ -277,6 +295,7 @@ module vol_mf
   work_t issue_work;
   logic [MaxLayers-1:0][LW-1:0] issue_ld;
   logic [StoreTagW-1:0] tag_q;
+  logic [ResultSlotW-1:0] slot_q;
   work_t step_work[Steps+1];
   logic step_valid[Steps+1];
 
@@ -330,6 +349,7 @@ module vol_mf
     issue_work.modulation = head.re.tok.job.modulation;
     issue_work.dfe_en = (head.re.tok.job.mode == ModeExact) && (nt == 2);
     issue_work.tag = tag_q;
+    issue_work.slot = slot_q;
     issue_work.kappa = head_factors.fac[order_q].kappa;
     for (int unsigned d = 0; d < MaxLayers; d++) begin
       if (d < nt) begin
@@ -361,6 +381,15 @@ module vol_mf
       tag_q <= '0;
     end else if (sub_issue) begin
       tag_q <= tag_q + 1'b1;
+    end
+  end
+
+  // Give each accepted RE the next result slot, in the order of delivery
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (accept) begin
+      slot_q <= (32'(slot_q) == MfSlots - 1) ? '0 : slot_q + 1'b1;
     end
   end
 
@@ -664,7 +693,9 @@ module vol_mf
   logic sol_last_q;
   logic sol_linear_q;
   logic [OrderW-1:0] sol_order_q;
+  logic [ResultSlotW-1:0] sol_slot_q;
   vol_order_sol_t sol_q;
+  logic [MaxLayers-1:0][1:0][ShatW-1:0] sol_shat_q;
 
   function automatic logic [LevelW-1:0] nearest_level(logic signed [ShatW-1:0] estimate,
                                                       vol_mod_e modulation);
@@ -709,12 +740,14 @@ module vol_mf
     sol_last_q <= step_work[Steps].last;
     sol_linear_q <= step_work[Steps].linear;
     sol_order_q <= step_work[Steps].order;
+    sol_slot_q <= step_work[Steps].slot;
     sol_q <= '0;
+    sol_shat_q <= '0;
     sol_q.z0 <= step_work[Steps].z0;
     for (int unsigned d = 0; d < MaxLayers; d++) begin
       if (d < int'(step_work[Steps].nt)) begin
         sol_q.c[d] <= step_work[Steps].c[2'(d+shift)];
-        sol_q.shat[d] <= step_work[Steps].sh[2'(d+shift)];
+        sol_shat_q[d] <= step_work[Steps].sh[2'(d+shift)];
         for (int unsigned part = 0; part < 2; part++) begin
           axis_bits[part] = LevelBits[step_work[Steps].modulation][near_level[2'(d+shift)][part]];
         end
@@ -747,58 +780,43 @@ module vol_mf
       .quad_o      (quad)
   );
 
-  // Hold the labels until the threshold part is ready
+  // Carry the slot and ordering of each label to the join
   typedef struct packed {
+    logic [ResultSlotW-1:0] slot;
+    logic [OrderW-1:0] order;
     logic last;
     logic linear;
-    logic [OrderW-1:0] order;
-    vol_order_sol_t sol;
-  } sol_item_t;
+  } join_tag_t;
 
   logic [QuadStages-1:0] sol_delay_valid_q;
-  logic [QuadStages-2:0][LabelAddrW-1:0] sol_delay_addr_q;
-  logic [LabelAddrW-1:0] label_wr_q;
+  join_tag_t [QuadStages-1:0] join_delay_q;
   logic [XtStart-1:0] lin_delay_q;
   logic [XtStart:0][MaxLayers-1:0][1:0][ShatW-1:0] shat_delay_q;
-  sol_item_t sol_item;
-  sol_item_t join_item;
+  join_tag_t sol_tag;
+  join_tag_t join_tag;
+  logic join_valid;
 
-  assign sol_item.last = sol_last_q;
-  assign sol_item.linear = sol_linear_q;
-  assign sol_item.order = sol_order_q;
-  assign sol_item.sol = sol_q;
+  assign sol_tag.slot   = sol_slot_q;
+  assign sol_tag.order  = sol_order_q;
+  assign sol_tag.last   = sol_last_q;
+  assign sol_tag.linear = sol_linear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sol_delay_valid_q <= '0;
-      label_wr_q <= '0;
     end else begin
       sol_delay_valid_q <= {sol_delay_valid_q[QuadStages-2:0], sol_valid_q};
-      if (sol_valid_q) begin
-        label_wr_q <= label_wr_q + 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sol_delay_addr_q <= {sol_delay_addr_q[QuadStages-3:0], label_wr_q};
-    lin_delay_q <= {lin_delay_q[XtStart-2:0], sol_linear_q};
-    shat_delay_q <= {shat_delay_q[XtStart-1:0], sol_q.shat};
+    join_delay_q <= {join_delay_q[QuadStages-2:0], sol_tag};
+    lin_delay_q  <= {lin_delay_q[XtStart-2:0], sol_linear_q};
+    shat_delay_q <= {shat_delay_q[XtStart-1:0], sol_shat_q};
   end
 
-  // Read the labels back a cycle before the join
-  vol_ram_1r1w #(
-      .Width($bits(sol_item_t)),
-      .Depth(LabelStoreDepth)
-  ) u_label_store (
-      .clk_i  (clk_i),
-      .we_i   (sol_valid_q),
-      .waddr_i(label_wr_q),
-      .wdata_i(sol_item),
-      .re_i   (sol_delay_valid_q[QuadStages-2]),
-      .raddr_i(sol_delay_addr_q[QuadStages-2]),
-      .rdata_o(join_item)
-  );
+  assign join_valid = sol_delay_valid_q[QuadStages-1];
+  assign join_tag   = join_delay_q[QuadStages-1];
 
   // ---------------------------------------------------------------------------
   // Linear gains, and the unbiased estimate beside the label delay
@@ -829,39 +847,42 @@ module vol_mf
   );
 
   // ---------------------------------------------------------------------------
-  // Collect the orderings of an RE and queue it
+  // Results by slot, delivered in order
   // ---------------------------------------------------------------------------
 
-  result_t result_q;
-  result_t result_next;
-  logic result_push;
   logic result_valid;
   logic side_valid;
-  result_t result_head;
+  vol_order_sol_t [MaxOrders-1:0] result_sol;
+  logic [MaxOrders-1:0][MetricW-1:0] result_quad;
+  logic [MaxLayers-1:0][1:0][ShatW-1:0] result_xlin;
+  logic [MaxLayers-1:0][LinWeightW-1:0] result_weight;
   side_t side_head;
   side_t side_in;
-  logic result_full;
   logic side_full;
 
-  logic join_valid;
-
-  assign join_valid = sol_delay_valid_q[QuadStages-1];
-
-  always_comb begin
-    result_next = (join_item.order == '0) ? '0 : result_q;
-    result_next.sol[join_item.order] = join_item.sol;
-    result_next.quad[join_item.order] = quad;
-    result_next.xlin = join_item.linear ? xlin : '0;
-    result_next.weight = join_item.linear ? xlin_weight : '0;
-  end
-
-  assign result_push = join_valid && join_item.last;
-
-  always_ff @(posedge clk_i) begin
-    if (join_valid) begin
-      result_q <= result_next;
-    end
-  end
+  // Write each label row at once, and the threshold part at the join
+  vol_mf_result u_result (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .row_valid_i  (sol_valid_q),
+      .row_slot_i   (sol_slot_q),
+      .row_order_i  (sol_order_q),
+      .row_i        (sol_q),
+      .join_valid_i (join_valid),
+      .join_slot_i  (join_tag.slot),
+      .join_order_i (join_tag.order),
+      .join_last_i  (join_tag.last),
+      .join_linear_i(join_tag.linear),
+      .quad_i       (quad),
+      .xlin_i       (xlin),
+      .weight_i     (xlin_weight),
+      .valid_o      (result_valid),
+      .pop_i        (deliver),
+      .sol_o        (result_sol),
+      .quad_o       (result_quad),
+      .xlin_o       (result_xlin),
+      .weight_o     (result_weight)
+  );
 
   assign side_in.re = head.re;
   assign side_in.erase = head_factors.erase;
@@ -878,20 +899,6 @@ module vol_mf
       .valid_o(side_valid),
       .pop_i  (deliver),
       .data_o (side_head)
-  );
-
-  vol_mf_fifo #(
-      .Depth (MfSlots),
-      .data_t(result_t)
-  ) u_result_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (result_push),
-      .data_i (result_next),
-      .full_o (result_full),
-      .valid_o(result_valid),
-      .pop_i  (deliver),
-      .data_o (result_head)
   );
 
   // Count REs accepted and not yet delivered
@@ -914,10 +921,10 @@ module vol_mf
     re_o = '0;
     re_o.re = side_head.re;
     re_o.erase = side_head.erase;
-    re_o.sol = result_head.sol;
-    re_o.quad = result_head.quad;
-    re_o.xlin = result_head.xlin;
-    re_o.gamma = result_head.weight;
+    re_o.sol = result_sol;
+    re_o.quad = result_quad;
+    re_o.xlin = result_xlin;
+    re_o.gamma = result_weight;
   end
 
 `ifndef SYNTHESIS
@@ -940,8 +947,9 @@ module vol_mf
   else $error("vol_mf: slot count overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !side_full)
   else $error("vol_mf: side FIFO overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_push |-> !result_full)
-  else $error("vol_mf: result FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_valid && join_tag.last |->
+                   in_use_q != '0)
+  else $error("vol_mf: result for an RE that holds no slot");
 
   // Both FIFOs deliver together
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid |-> side_valid)
@@ -971,6 +979,13 @@ module vol_mf
   else $error("vol_mf: factor response for an RE not waiting");
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> head_valid)
   else $error("vol_mf: ordering issued before its factors");
+
+  // Every copy of a load enable follows the response
+  for (genvar h = 0; h < HoldDepth; h++) begin : g_land_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) land_copy_q[h] ==
+                     {(MaxOrders + 1){chb_rsp_valid_i && pend_slot_q[ChbReadLatency-1] == HoldW'(h)}})
+    else $error("vol_mf: a copy of the factor load enable differs from the response");
+  end
 `endif
 
 endmodule

@@ -689,7 +689,6 @@ package vol_pkg;
   // Per ordering results of substitution
   typedef struct packed {
     logic [MaxLayers-1:0][1:0][CW-1:0] c;  // by depth
-    logic [MaxLayers-1:0][1:0][ShatW-1:0] shat;  // by depth
     logic [MaxLayers-1:0][LabelW-1:0] nearest;  // label of the nearest point, by depth
     logic [1:0][ZW-1:0] z0;  // exact mode decision-feedback target
   } vol_order_sol_t;
