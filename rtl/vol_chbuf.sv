@@ -269,8 +269,12 @@ module vol_chbuf
   logic [Ports-1:0][RamAddrW-1:0] s1_addr_q;
   vol_grp_const_t [Ports-1:0] s1_const_q;
   logic [Ports-1:0] s2_valid_q;
-  logic [Ports-1:0] s2_half_q;
   vol_grp_const_t [Ports-1:0] s2_const_q;
+
+  // Every bank of the response multiplexer has its own copy of the half select
+  (* keep *) logic [HsBanks-1:0] s2_hs_half_q;
+  (* keep *) logic [FacBanks-1:0] s2_mf_half_q;
+  (* keep *) logic [FacBanks-1:0] s2_llr_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,9 +301,11 @@ module vol_chbuf
       s1_half_q[p]  <= rd[p].half;
       s1_addr_q[p]  <= RamAddrW'(rd[p].est);
       s1_const_q[p] <= rd_next[p] ? next_const[rd[p].half] : cur_const[rd[p].half];
-      s2_half_q[p]  <= s1_half_q[p];
       s2_const_q[p] <= s1_const_q[p];
     end
+    s2_hs_half_q  <= {HsBanks{s1_half_q[PortHs]}};
+    s2_mf_half_q  <= {FacBanks{s1_half_q[PortMf]}};
+    s2_llr_half_q <= {FacBanks{s1_half_q[PortLlr]}};
   end
 
   // Keep writes off a half that a port reads in this cycle
@@ -387,12 +393,26 @@ module vol_chbuf
   assign mf_rsp_valid_o  = s2_valid_q[PortMf];
   assign llr_rsp_valid_o = s2_valid_q[PortLlr];
 
+  logic [ HsBanks*WordW-1:0] hs_rsp_bits;
+  logic [FacBanks*WordW-1:0] mf_rsp_bits;
+  logic [FacBanks*WordW-1:0] llr_rsp_bits;
+
+  // Select the half bank by bank
+  for (genvar bank = 0; bank < HsBanks; bank++) begin : g_hs_rsp
+    assign hs_rsp_bits[bank*WordW+:WordW] = rd_hs[s2_hs_half_q[bank]][bank*WordW+:WordW];
+  end
+
+  for (genvar bank = 0; bank < FacBanks; bank++) begin : g_fac_rsp
+    assign mf_rsp_bits[bank*WordW+:WordW]  = rd_fac[s2_mf_half_q[bank]][bank*WordW+:WordW];
+    assign llr_rsp_bits[bank*WordW+:WordW] = rd_fac[s2_llr_half_q[bank]][bank*WordW+:WordW];
+  end
+
   always_comb begin
-    hs_rsp_o.hs = HsBitsW'(rd_hs[s2_half_q[PortHs]]);
+    hs_rsp_o.hs = HsBitsW'(hs_rsp_bits);
     hs_rsp_o.n0_e = s2_const_q[PortHs].n0_e;
-    {mf_rsp_o.fac, mf_rsp_o.pivot, mf_rsp_o.erase} = FacBitsW'(rd_fac[s2_half_q[PortMf]]);
+    {mf_rsp_o.fac, mf_rsp_o.pivot, mf_rsp_o.erase} = FacBitsW'(mf_rsp_bits);
     mf_rsp_o.gconst = s2_const_q[PortMf];
-    {llr_rsp_o.fac, llr_rsp_o.pivot, llr_rsp_o.erase} = FacBitsW'(rd_fac[s2_half_q[PortLlr]]);
+    {llr_rsp_o.fac, llr_rsp_o.pivot, llr_rsp_o.erase} = FacBitsW'(llr_rsp_bits);
     llr_rsp_o.gconst = s2_const_q[PortLlr];
   end
 
@@ -501,6 +521,13 @@ module vol_chbuf
                    !cur_const_valid_q[const_i.half] || half_released[const_i.half] ||
                    const_slot[const_i.half] != cur_slot_q[const_i.half])
   else $error("vol_chbuf: constants over the current group");
+
+  // Every copy of a half select agrees
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_hs_half_q == {HsBanks{s2_hs_half_q[0]}} &&
+                   s2_mf_half_q == {FacBanks{s2_mf_half_q[0]}} &&
+                   s2_llr_half_q == {FacBanks{s2_llr_half_q[0]}})
+  else $error("vol_chbuf: copies of a half select differ");
 
   // Entries stay inside the group size
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> 32'(wr_i.est) < Entries)
