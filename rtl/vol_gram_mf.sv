@@ -183,14 +183,16 @@ module vol_gram_mf
     end
   end
 
+  // The products load in every cycle and count only beside their valid bit,
+  // which keeps the engine state off their enables
   always_ff @(posedge clk_i) begin
     if (issue) begin
       mul_slot_q  <= cp_q;
       mul_layer_q <= layer;
       mul_exp_q   <= cur_hs.n0_e;
-      mul_low_q   <= mul_low;
-      mul_high_q  <= mul_high;
     end
+    mul_low_q  <= mul_low;
+    mul_high_q <= mul_high;
   end
 
   // Sum per antenna

@@ -470,12 +470,14 @@ module vol_gram_prep
     end
   end
 
+  // The partial products load in every cycle and count only beside their
+  // valid bit, which keeps the valid register off their enables
   always_ff @(posedge clk_i) begin
     if (opa_valid_q) begin
       opb_meta_q <= opa_meta_q;
-      opb_low_q  <= opb_low;
-      opb_high_q <= opb_high;
     end
+    opb_low_q  <= opb_low;
+    opb_high_q <= opb_high;
   end
 
   // Stage C: per-antenna sums
