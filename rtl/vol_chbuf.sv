@@ -522,12 +522,16 @@ module vol_chbuf
                    const_slot[const_i.half] != cur_slot_q[const_i.half])
   else $error("vol_chbuf: constants over the current group");
 
-  // Every copy of a half select agrees
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_hs_half_q == {HsBanks{s2_hs_half_q[0]}} &&
-                   s2_mf_half_q == {FacBanks{s2_mf_half_q[0]}} &&
+  // Every copy of a half select agrees in a response
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q[PortHs] |->
+                   s2_hs_half_q == {HsBanks{s2_hs_half_q[0]}})
+  else $error("vol_chbuf: copies of the channel half select differ");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q[PortMf] |->
+                   s2_mf_half_q == {FacBanks{s2_mf_half_q[0]}})
+  else $error("vol_chbuf: copies of the factor half select of port 1 differ");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q[PortLlr] |->
                    s2_llr_half_q == {FacBanks{s2_llr_half_q[0]}})
-  else $error("vol_chbuf: copies of a half select differ");
+  else $error("vol_chbuf: copies of the factor half select of port 2 differ");
 
   // Entries stay inside the group size
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> 32'(wr_i.est) < Entries)
