@@ -427,7 +427,9 @@ request copies ``half``, ``est``, ``last_sym`` and ``last_group`` of the RE
 token. The response has a valid and no ready, and comes exactly
 ``ChbReadLatency`` (2) cycles after the cycle in which the request was
 accepted. The banks are read in the cycle after acceptance, and the response
-is driven from the bank outputs.
+is driven from the bank outputs through the select of the half. Each port
+registers one copy of that select per bank (256 response bits each), with the
+synthesis attribute ``keep``, so that no select drives more than a bank.
 
 .. list-table:: Read ports of ``vol_chbuf``
    :header-rows: 1
@@ -1053,6 +1055,11 @@ Per RE, with the aligned samples ``y(r)``::
 
     b_l = sat(rnd(sum_r conj(Hs(r,l)) * y(r), e), 34)       per part, S24.10
 
+The partial products of both pipelines (``opb_low_q`` and ``opb_high_q`` of
+the Gram matrix, ``mul_low_q`` and ``mul_high_q`` of the matched filter) load
+in every cycle and are used only in cycles in which the valid bit beside them
+is set. Their enables would otherwise be nets of more than 2,000 pins.
+
 Factors
 -------
 
@@ -1212,10 +1219,60 @@ Both reads are issued a cycle before the stage that uses the entries. The tag
 counts the substituted orderings, so a word is overwritten no earlier than
 32 or 64 cycles after its write, which is after its read.
 
-The labels, targets and estimates of an ordering wait for its threshold part
-in a third store (``u_label_store``, 16 words), written at the label stage and
-read a cycle before the join, seven cycles later. Only the estimates and the
-linear flag, which the linear gains take on the way, are kept in registers.
+Results
+~~~~~~~
+
+Every accepted RE takes the next of the 14 result slots (``MfSlots``) in
+order, and keeps it until it is delivered. The results of an RE are stored
+one ordering per row in ``vol_mf_result``, at the address formed by the slot
+and the ordering, so no register collects the orderings of an RE. The label
+stage writes the targets, labels and decision-feedback target of an ordering
+(``vol_order_sol_t``, 308 bits) in its row at once. The threshold part
+reaches the join seven cycles later and is written at the same address in a
+small store of its own, and the linear estimate and weights of a linear RE
+are written by slot. The unconstrained estimate ``sh`` is not stored, because
+only the linear gains read it, on the way to the join.
+
+.. list-table:: Result stores of ``vol_mf``
+   :header-rows: 1
+
+   * - Store
+     - Words x bits
+     - Written
+     - Read
+     - Kept in
+   * - ``u_row_ram``
+     - 56 x 308
+     - at the label stage, one row per ordering
+     - one row per cycle into the output register
+     - 5 ``fakeregfile_64x64``
+   * - ``u_quad_ram``
+     - 56 x 20
+     - at the join, one row per ordering
+     - beside ``u_row_ram``
+     - registers
+   * - ``u_lin_ram``
+     - 14 x 224
+     - at the join of a linear RE
+     - with the first row of the RE
+     - registers
+
+When the join of an RE's last ordering has passed and the output register is
+free or being taken, the rows of the RE are read one per cycle, ordering 0
+first, each into its own section of the output register. The register is
+valid two cycles after the last row is read, so an RE with ``n`` orderings
+can leave ``n + 1`` cycles after the one before it at the earliest. That is
+within the four-cycle RE slot of every shape with one or two orderings and
+the twelve-cycle slot of four orderings. Orderings that the RE does not have
+are driven as zero, and so are the linear fields of an RE that is not linear.
+Each section loads on a register of its own, so no enable spans the whole
+output.
+
+The factors of an RE are held in two registers until the RE has issued its
+orderings. The response of ``vol_chbuf`` is loaded in five parts (the four
+orderings and the shared fields), each on its own copy of the slot decode,
+which is registered a cycle ahead from the read pipeline of ``vol_mf``. The
+copies keep the synthesis attribute ``keep``, so they are not merged.
 
 Cost tables
 -----------
@@ -1560,12 +1617,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +11
      - -177
    * - ``vol_gram``
-     - 106,290
+     - 103,157
      - 20,728
      - 0
-     - 15,497
-     - +5
-     - -301
+     - 15,221
+     - +4
+     - -244
    * - ``vol_chol``
      - 165,396
      - 34,977
@@ -1574,19 +1631,19 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +10
      - -1,164
    * - ``vol_chbuf``
-     - 10,687
-     - 1,354
+     - 10,749
+     - 1,374
      - 26
-     - 40,847
-     - +799
-     - +688
+     - 40,856
+     - +802
+     - +728
    * - ``vol_mf``
-     - 192,524
-     - 40,462
-     - 68
-     - 35,117
-     - +50
-     - -353
+     - 200,573
+     - 42,850
+     - 18
+     - 32,976
+     - +27
+     - -380
    * - ``vol_llr``
      - 290,227
      - 51,135
@@ -1609,9 +1666,10 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +15
      - -189
 
-The units add up to 426,791 registers. ``vol_mf`` and ``vol_chol`` were
-synthesized after their stores moved into RAM wrappers, the other units on the
-merged RTL just before, and ``vol_trellis`` and ``vol_llr`` before the
+The units add up to 429,199 registers. ``vol_gram``, ``vol_chbuf`` and
+``vol_mf`` were synthesized after the RAM wrappers began to charge a fixed cost
+per macro instance, ``vol_chol`` after its stores moved into RAM wrappers, the
+other units on the merged RTL just before, and ``vol_trellis`` and ``vol_llr`` before the
 depth-first step issue and the fixed job end reached them, which changed
 neither unit's storage. Before the per-RE records changed, the full design had
 552,331 registers (``make synth``). With the new records, and before the
