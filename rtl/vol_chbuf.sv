@@ -393,9 +393,12 @@ module vol_chbuf
   assign mf_rsp_valid_o  = s2_valid_q[PortMf];
   assign llr_rsp_valid_o = s2_valid_q[PortLlr];
 
+  // The padding at the top of the last bank is not part of a response
+  // verilator lint_off UNUSEDSIGNAL
   logic [ HsBanks*WordW-1:0] hs_rsp_bits;
   logic [FacBanks*WordW-1:0] mf_rsp_bits;
   logic [FacBanks*WordW-1:0] llr_rsp_bits;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Select the half bank by bank
   for (genvar bank = 0; bank < HsBanks; bank++) begin : g_hs_rsp
