@@ -8,6 +8,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 RTL_F := rtl/vol.f
 LAYOUT_F := rtl/vol_layout.f
@@ -32,7 +33,7 @@ VERILATOR_SIM := $(VERILATOR_BUILD) -CFLAGS -O0 --x-initial-edge
 # half an hour.
 VERILATOR_TOP := $(VERILATOR_BUILD) --coverage-line --coverage-user
 
-.PHONY: all check-tools test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
+.PHONY: all check-tools pnr pnr-report test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top test-mutants seeds test-verilator-256
 
 all: lint test elab formal coverage
@@ -96,6 +97,27 @@ synth-layout:
 synth-units:
 	$(foreach unit,$(SYNTH_UNITS),$(call synth_run,$(unit),$(RTL_F),$(BUILD)/synth/$(unit)) &&) true
 	$(call synth_summary,$(BUILD)/synth,$(SYNTH_UNITS))
+
+# ---------------------------------------------------------------------------
+# Layout of units, outside the per-landing checks
+# ---------------------------------------------------------------------------
+
+# Each unit is synthesized as its own top and then placed and routed at the
+# slow and fast corners, one unit after the other
+PNR_UNITS ?= vol_csr vol_seq vol_dma vol_mon
+PNR := $(BUILD)/pnr
+
+pnr:
+	@mkdir -p $(PNR)
+	$(foreach unit,$(PNR_UNITS),echo "pnr: synthesis of $(unit)" && \
+		$(call synth_run,$(unit),$(RTL_F),$(BUILD)/synth/$(unit)) && \
+		echo "pnr: layout of $(unit)" && \
+		$(call pnr_run,$(unit),$(BUILD)/synth/$(unit)/$(unit).v,$(PNR)) > $(PNR)/$(unit).log 2>&1 && \
+		echo "pnr: $(unit) routed" &&) true
+	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_UNITS)
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_UNITS)
 
 # ---------------------------------------------------------------------------
 # Tests

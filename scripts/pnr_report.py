@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Layout results of routed units"""
+
+import re
+import sys
+from pathlib import Path
+
+SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+ANTENNA_NETS = re.compile(r"\[INFO ANT-0002\] Found (\d+) net violations\.")
+ANTENNA_PINS = re.compile(r"\[INFO ANT-0001\] Found (\d+) pin violations\.")
+DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
+CELL_ROW = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+(\d+(?:\.\d+)?)$")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def section_slack(lines, title, path):
+    """Worst slack of the paths below a title line, up to the next title"""
+    titles = {"setup WC", "hold BC"}
+    if title not in lines:
+        raise ReportError(f"no section '{title}' in {path}")
+    slacks = []
+    for line in lines[lines.index(title) + 1:]:
+        if line in titles:
+            break
+        if "slack (" in line:
+            match = SLACK.match(line)
+            if not match:
+                raise ReportError(f"cannot read '{line.strip()}' in {path}")
+            slacks.append(float(match.group(1)))
+    if not slacks:
+        raise ReportError(f"no path in section '{title}' of {path}")
+    return min(slacks)
+
+
+def last_count(lines, pattern, what, path):
+    counts = [int(match.group(1)) for match in map(pattern.search, lines) if match]
+    if not counts:
+        raise ReportError(f"no {what} in {path}")
+    return counts[-1]
+
+
+def cell_usage(lines, path):
+    """Rows of the cell type report, by kind"""
+    if "Cell type report:" not in " ".join(lines):
+        raise ReportError(f"no cell type report in {path}")
+    start = next(i for i, line in enumerate(lines) if line.startswith("Cell type report:"))
+    rows = {}
+    for line in lines[start + 1:]:
+        match = CELL_ROW.match(line)
+        if not match:
+            break
+        rows[match.group(1)] = int(match.group(2))
+    if "Total" not in rows:
+        raise ReportError(f"cannot read the cell type report in {path}")
+    return rows
+
+
+def run_time(log_dir):
+    seconds = 0.0
+    logs = sorted(log_dir.glob("[1-6]_*.log"))
+    if not logs:
+        raise ReportError(f"no step logs in {log_dir}")
+    for log in logs:
+        for line in log.read_text().splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, secs = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+    return seconds
+
+
+def unit_results(work, unit):
+    reports = work / "reports" / "asap7" / unit / "base"
+    logs = work / "logs" / "asap7" / unit / "base"
+
+    # Read the corner slack
+    corners_path = reports / "6_corners.rpt"
+    corners = read(corners_path)
+    setup = section_slack(corners, "setup WC", corners_path)
+    hold = section_slack(corners, "hold BC", corners_path)
+
+    # Count the router's violations, which its report lists one by one
+    route_path = logs / "5_2_route.log"
+    route = read(route_path)
+    drc = last_count(route, ROUTE_VIOLATIONS, "violation count of the router", route_path)
+    drc_path = reports / "5_route_drc.rpt"
+    listed = sum(line.startswith("violation type:") for line in read(drc_path))
+    if listed != drc:
+        raise ReportError(f"{drc_path} lists {listed} violations, the router counted {drc}")
+
+    # Count the antenna violations left after routing
+    antenna_nets = last_count(route, ANTENNA_NETS, "antenna net count", route_path)
+    antenna_pins = last_count(route, ANTENNA_PINS, "antenna pin count", route_path)
+
+    # Read area, utilization and cells of the final report
+    final_path = logs / "6_report.log"
+    final = read(final_path)
+    areas = [match for match in map(DESIGN_AREA.match, final) if match]
+    if not areas:
+        raise ReportError(f"no design area in {final_path}")
+    area, utilization = float(areas[-1].group(1)), float(areas[-1].group(2))
+    cells = cell_usage(final, final_path)
+    macros = cells.get("Macro", 0)
+    physical = cells.get("Fill cell", 0) + cells.get("Tap cell", 0)
+
+    return {
+        "setup": setup,
+        "hold": hold,
+        "drc": drc,
+        "antenna_nets": antenna_nets,
+        "antenna_pins": antenna_pins,
+        "area": area,
+        "utilization": utilization,
+        "macros": macros,
+        "cells": cells["Total"] - macros - physical,
+        "seconds": run_time(logs),
+    }
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py WORK_DIR UNIT...")
+    work = Path(sys.argv[1])
+    units = sys.argv[2:]
+
+    # Read every unit before failing, so that all faults are listed
+    results = {}
+    failed = False
+    for unit in units:
+        print(f"pnr: reading the reports of {unit}")
+        try:
+            results[unit] = unit_results(work, unit)
+        except ReportError as error:
+            print(f"pnr: {unit}: {error}")
+            failed = True
+            continue
+        result = results[unit]
+        print(f"pnr: {unit} setup {result['setup']:+.1f} ps at WC, hold {result['hold']:+.1f} ps at BC, "
+              f"{result['drc']} router violations, {result['antenna_nets']} antenna nets")
+    if failed:
+        sys.exit(1)
+
+    # Print one line per unit
+    print()
+    print(f"{'unit':<12} {'setup WC ps':>11} {'hold BC ps':>10} {'drc':>5} {'antenna':>7} "
+          f"{'area um2':>9} {'util %':>6} {'macros':>6} {'cells':>8} {'time s':>7}")
+    for unit, result in results.items():
+        antennas = result["antenna_nets"] + result["antenna_pins"]
+        print(f"{unit:<12} {result['setup']:>+11.1f} {result['hold']:>+10.1f} {result['drc']:>5} {antennas:>7} "
+              f"{result['area']:>9,.0f} {result['utilization']:>6.0f} {result['macros']:>6} "
+              f"{result['cells']:>8,} {result['seconds']:>7.0f}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,36 @@
+# Layout settings for the ASAP7 flow
+
+# The make call names the top and its netlist
+export PLATFORM = asap7
+export DESIGN_NAME ?= vol_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+include $(SYN_DIR)platform.mk
+export PLATFORM_DIR
+
+export SDC_FILE = $(abspath $(SYN_DIR)layout.sdc)
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrappers, which have no GDS of their own
+export ADDITIONAL_LEFS
+export ADDITIONAL_LIBS
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Time the reset pins from the clock tree on, once placement has buffered the reset net
+export PRE_CTS_TCL = $(abspath $(SYN_DIR)layout_reset.tcl)
+
+# Write the setup slack of the slow corner and the hold slack of the fast corner
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)layout_corners.tcl)
