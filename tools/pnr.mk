@@ -25,3 +25,39 @@ pnr_run = { rm -rf $(foreach kind,results logs reports objects,$(abspath $(3))/$
 		finish; }
 
 pnr_version = $(PNR_EXE) -version
+
+# Equivalence checker
+EQCHECK ?= eqcheck
+EQCHECK_LIBS = $(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)
+EQCHECK_THREADS ?= 2
+EQCHECK_WALL_S ?= 1800
+
+# Prove a routed netlist equal to the RTL of its top, with the stages of its
+# synthesis as hints. The checker refuses inputs in its working folder, so they
+# go one folder below it, and only its exit 0 is a pass.
+#   $(call pnr_equivalence,TOP,FILELIST,STAGES,NETLIST,DIR)
+pnr_equivalence = { rm -rf $(5) && mkdir -p $(5)/in && \
+	cp $(4) $(5)/in/net.v && cp -r $(3) $(5)/in/stages && \
+	$(SYNTH) ref --top $(1) $(foreach lib,$(EQCHECK_LIBS),--lib $(lib)) -D VOL_RAM_MACROS -f $(2) \
+		-o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
+	printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/ref.v', 'in/ref.v.boxes']" \
+		"  - ['in/net.v', 'in/ref.v.boxes']" \
+		"verilog_design1_top: '$(1)'" \
+		"verilog_design2_top: '$(1)'" \
+		"liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQCHECK_LIBS),'$(lib)'))]" \
+		"mode: replace" \
+		"golden_x: free" \
+		"coarse_cells: true" \
+		"clock: ['clk_i']" \
+		"hints: ['in/stages']" \
+		"threads: $(EQCHECK_THREADS)" \
+		"budget_wall_s: $(EQCHECK_WALL_S)" \
+		"report_json: report.json" > $(5)/job.yaml && \
+	( cd $(5) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+		grep -h 'Verdict:' eqcheck.log | sed 's/^.*Verdict:/equivalence: $(1)/'; exit $$status ); }
+
+comma := ,
+empty :=
+space := $(empty) $(empty)

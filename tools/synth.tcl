@@ -77,9 +77,14 @@ set_memory_limit $opt(memory_bits)
 set_thread_count $opt(threads)
 read_sdc $opt(sdc)
 
-# Build the netlist
+# Build the netlist, with the inner stages for the equivalence check if asked
 puts "synth: building $opt(top) on $opt(threads) threads"
-synthesize
+if {[info exists opt(stages)]} {
+  synthesize -stages $opt(stages)
+  puts "synth: stages in $opt(stages)"
+} else {
+  synthesize
+}
 
 # Write the netlist and reports
 write_netlist $opt(out)/$opt(top).v
