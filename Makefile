@@ -33,7 +33,7 @@ VERILATOR_SIM := $(VERILATOR_BUILD) -CFLAGS -O0 --x-initial-edge
 # half an hour.
 VERILATOR_TOP := $(VERILATOR_BUILD) --coverage-line --coverage-user
 
-.PHONY: all check-tools pnr pnr-report test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
+.PHONY: all check-tools pnr pnr-report pnr-equivalence test-verilator-top mutants mutants-equivalence formal lint lint-verilator lint-slang lint-format test elab clean synth synth-layout synth-units \
 	test-header test-model test-python test-units test-top test-mutants seeds test-verilator-256
 
 all: lint test elab formal coverage
@@ -110,7 +110,7 @@ PNR := $(BUILD)/pnr
 pnr:
 	@mkdir -p $(PNR)
 	$(foreach unit,$(PNR_UNITS),echo "pnr: synthesis of $(unit)" && \
-		$(call synth_run,$(unit),$(RTL_F),$(BUILD)/synth/$(unit)) && \
+		$(call synth_run,$(unit),$(RTL_F),$(BUILD)/synth/$(unit),$(BUILD)/synth/$(unit)/stages) && \
 		echo "pnr: layout of $(unit)" && \
 		$(call pnr_run,$(unit),$(BUILD)/synth/$(unit)/$(unit).v,$(PNR)) > $(PNR)/$(unit).log 2>&1 && \
 		echo "pnr: $(unit) routed" &&) true
@@ -118,6 +118,11 @@ pnr:
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_UNITS)
+
+# Prove each routed netlist of make pnr equal to the RTL of its unit
+pnr-equivalence:
+	$(foreach unit,$(PNR_UNITS),echo "pnr: equivalence of $(unit)" && \
+		$(call pnr_equivalence,$(unit),$(RTL_F),$(BUILD)/synth/$(unit)/stages,$(PNR)/results/asap7/$(unit)/base/6_final.v,$(abspath $(PNR))/equivalence/$(unit)) &&) true
 
 # ---------------------------------------------------------------------------
 # Tests
