@@ -147,7 +147,8 @@ def main():
             continue
         result = results[unit]
         print(f"pnr: {unit} setup {result['setup']:+.1f} ps at WC, hold {result['hold']:+.1f} ps at BC, "
-              f"{result['drc']} router violations, {result['antenna_nets']} antenna nets")
+              f"{result['drc']} router violations, antenna violations on {result['antenna_nets']} nets "
+              f"and {result['antenna_pins']} pins")
     if failed:
         sys.exit(1)
 
@@ -156,8 +157,8 @@ def main():
     print(f"{'unit':<12} {'setup WC ps':>11} {'hold BC ps':>10} {'drc':>5} {'antenna':>7} "
           f"{'area um2':>9} {'util %':>6} {'macros':>6} {'cells':>8} {'time s':>7}")
     for unit, result in results.items():
-        antennas = result["antenna_nets"] + result["antenna_pins"]
-        print(f"{unit:<12} {result['setup']:>+11.1f} {result['hold']:>+10.1f} {result['drc']:>5} {antennas:>7} "
+        print(f"{unit:<12} {result['setup']:>+11.1f} {result['hold']:>+10.1f} {result['drc']:>5} "
+              f"{result['antenna_nets']:>7} "
               f"{result['area']:>9,.0f} {result['utilization']:>6.0f} {result['macros']:>6} "
               f"{result['cells']:>8,} {result['seconds']:>7.0f}")
 
