@@ -162,6 +162,22 @@ def main():
               f"{result['area']:>9,.0f} {result['utilization']:>6.0f} {result['macros']:>6} "
               f"{result['cells']:>8,} {result['seconds']:>7.0f}")
 
+    # Fail on any miss of the sign-off rules
+    misses = []
+    for unit, result in results.items():
+        if result["setup"] < 0:
+            misses.append(f"{unit} misses setup at WC by {-result['setup']:.1f} ps")
+        if result["hold"] < 0:
+            misses.append(f"{unit} misses hold at BC by {-result['hold']:.1f} ps")
+        if result["drc"]:
+            misses.append(f"{unit} has {result['drc']} router violations")
+        if result["antenna_nets"] or result["antenna_pins"]:
+            misses.append(f"{unit} has antenna violations")
+    for miss in misses:
+        print(f"pnr: {miss}")
+    if misses:
+        sys.exit(1)
+
 
 if __name__ == "__main__":
     main()
