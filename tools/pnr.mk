@@ -24,8 +24,6 @@ pnr_run = { rm -rf $(foreach kind,results logs reports objects,$(abspath $(3))/$
 		-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc \
 		finish; }
 
-pnr_version = $(PNR_EXE) -version
-
 # Equivalence checker
 EQCHECK ?= eqcheck
 EQCHECK_LIBS = $(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)
