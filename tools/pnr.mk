@@ -1,0 +1,61 @@
+# Place and route commands, included by the Makefile after synth.mk
+
+# The stock OpenROAD flow, with laypnr in place of openroad
+PNR_FLOW ?= $(FLOW_HOME)/Makefile
+PNR_EXE ?= $(shell command -v laypnr)
+PNR_CONFIG := syn/config.mk
+PNR_SDC := syn/layout.sdc
+# Two cores keep a shared machine usable
+PNR_CORES ?= 2
+
+# Place and route one synthesized top in its own folder, from a copy of the
+# netlist and the layout constraints. The flow's own synthesis is skipped by
+# marking its two outputs old with -o, so they must be in place first.
+#   $(call pnr_run,TOP,NETLIST,WORKDIR)
+pnr_results = $(abspath $(3))/results/asap7/$(1)/base
+pnr_run = { rm -rf $(foreach kind,results logs reports objects,$(abspath $(3))/$(kind)/asap7/$(1)) && \
+	mkdir -p $(call pnr_results,$(1),$(2),$(3)) && \
+	cp $(2) $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v && \
+	cp $(PNR_SDC) $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc && \
+	$(MAKE) --no-print-directory -C $(3) -f $(PNR_FLOW) \
+		DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) \
+		OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_CORES) \
+		-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v \
+		-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc \
+		finish; }
+
+# Equivalence checker
+EQCHECK ?= eqcheck
+EQCHECK_LIBS = $(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)
+EQCHECK_THREADS ?= 2
+EQCHECK_WALL_S ?= 1800
+
+# Prove a routed netlist equal to the RTL of its top, with the stages of its
+# synthesis as hints. The checker refuses inputs in its working folder, so they
+# go one folder below it, and only its exit 0 is a pass.
+#   $(call pnr_equivalence,TOP,FILELIST,STAGES,NETLIST,DIR)
+pnr_equivalence = { rm -rf $(5) && mkdir -p $(5)/in && \
+	cp $(4) $(5)/in/net.v && cp -r $(3) $(5)/in/stages && \
+	$(SYNTH) ref --top $(1) $(foreach lib,$(EQCHECK_LIBS),--lib $(lib)) -D VOL_RAM_MACROS -f $(2) \
+		-o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
+	printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/ref.v', 'in/ref.v.boxes']" \
+		"  - ['in/net.v', 'in/ref.v.boxes']" \
+		"verilog_design1_top: '$(1)'" \
+		"verilog_design2_top: '$(1)'" \
+		"liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQCHECK_LIBS),'$(lib)'))]" \
+		"mode: replace" \
+		"golden_x: free" \
+		"coarse_cells: true" \
+		"clock: ['clk_i']" \
+		"hints: ['in/stages']" \
+		"threads: $(EQCHECK_THREADS)" \
+		"budget_wall_s: $(EQCHECK_WALL_S)" \
+		"report_json: report.json" > $(5)/job.yaml && \
+	( cd $(5) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+		grep -h 'Verdict:' eqcheck.log | sed 's/^.*Verdict:/equivalence: $(1)/'; exit $$status ); }
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
