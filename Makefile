@@ -143,12 +143,13 @@ mutants:
 # proof carries its depth in the name of its file, and make -j runs the proofs
 # side by side.
 FORMAL := $(BUILD)/formal
-FORMAL_PROOFS := gram_bound dma_fifo_order dma_fifo_cover mf_fifo_order dma_rd_order seq_end_order \
+FORMAL_PROOFS := gram_bound dma_fifo_order dma_fifo_cover mf_fifo_order mf_fifo_cover dma_rd_order seq_end_order \
 	chbuf_owner trellis_ctx_order trellis_ctx_cover llr_pack_order llr_pack_bytes_bmc4 dma_wr_bmc14
 FORMAL_WHAT_gram_bound := Gram sum bound of vol_gram_prep, unbounded (k-induction, depth 3)
 FORMAL_WHAT_dma_fifo_order := order, loss and duplication in vol_dma_fifo at depth 4, unbounded (k-induction, depth 8)
 FORMAL_WHAT_dma_fifo_cover := push into the full vol_dma_fifo with a pop, cover (depth 8)
 FORMAL_WHAT_mf_fifo_order := order, loss and duplication in vol_mf_fifo at depth 4, unbounded (pdr)
+FORMAL_WHAT_mf_fifo_cover := pop from the full vol_mf_fifo, cover (depth 10)
 FORMAL_WHAT_dma_rd_order := read order, outstanding limit and arbitration of vol_dma_rd, unbounded (k-induction, depth 4)
 FORMAL_WHAT_seq_end_order := in-order job end and status write order of vol_seq_end, unbounded (k-induction, depth 3)
 FORMAL_WHAT_chbuf_owner := entry ownership of vol_chbuf with four estimates a group, unbounded (k-induction, depth 6)
