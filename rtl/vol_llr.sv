@@ -12,7 +12,11 @@ module vol_llr
     // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_ready_o,
+    // The erase flags come again with the factors, and the unconstrained estimates stay in
+    // vol_mf
+    // verilator lint_off UNUSEDSIGNAL
     input vol_re_sol_t re_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic prior_valid_i,
     output logic prior_ready_o,
     input vol_rd_rec_t prior_i,
@@ -43,11 +47,13 @@ module vol_llr
     output logic [2:0] erase_count_o
 );
 
-  // REs held for the lanes with their a priori bytes
+  // REs held for the lanes with their a priori bytes, in two columns
   localparam int unsigned PriorDepth = 16;
   localparam int unsigned LaneCountW = $clog2(PriorDepth + 1);
   localparam int unsigned PriorPtrW = $clog2(PriorDepth);
   localparam int unsigned PriorCountW = $clog2(PriorDepth + 1);
+  localparam int unsigned PriorCols = 2;
+  localparam int unsigned PriorColW = DataW / PriorCols;
 
   // One RE of LLR bytes on its way to the packer
   typedef struct packed {
@@ -68,8 +74,10 @@ module vol_llr
 
   logic [1:0] in_count_q;
   logic in_head_q;
-  logic in_tail_q;
-  vol_re_sol_t [1:0] in_q;
+  (* keep *) logic [1:0] in_tail_q;
+  logic in_push;
+  vol_llr_re_t in_next;
+  vol_llr_re_t [1:0] in_q;
   logic in_pop;
   logic [1:0] pr_count_q;
   logic pr_head_q;
@@ -83,9 +91,9 @@ module vol_llr
   logic store;
   logic [DataW-1:0] store_data;
   logic prior_pop;
-  logic [PriorPtrW-1:0] prior_write_q;
-  logic [PriorPtrW-1:0] prior_read_q;
-  logic [PriorPtrW-1:0] prior_next;
+  (* keep *) logic [PriorCols-1:0][PriorPtrW-1:0] prior_write_q;
+  (* keep *) logic [PriorCols-1:0][PriorPtrW-1:0] prior_read_q;
+  logic [PriorCols-1:0][PriorPtrW-1:0] prior_next;
   logic [PriorCountW-1:0] prior_count_q;
   logic prior_room;
   logic prior_held_q;
@@ -100,8 +108,6 @@ module vol_llr
   vol_re_cost_t cost_re;
   logic line_valid;
   vol_tab_line_t line;
-  logic lin_tab_valid;
-  logic lin_free;
   logic cost_linear;
   logic lin_re_valid;
   logic lin_re_ready;
@@ -122,18 +128,47 @@ module vol_llr
   // the next RE is there when its early chbuf read is due
   assign re_ready_o = (in_count_q != 2'd2);
   assign prior_ready_o = (pr_count_q != 2'd2);
+  assign in_push = re_valid_i && re_ready_o;
 
+  // Keep the fields that vol_llr reads, with the exact and linear ones in free target bits
+  always_comb begin
+    vol_llr_exact_t  exact;
+    vol_llr_linear_t linear;
+    exact = '0;
+    linear = '0;
+    in_next.re = re_i.re;
+    in_next.quad = re_i.quad;
+    for (int t = 0; t < MaxOrders; t++) begin
+      in_next.nearest[t] = re_i.sol[t].nearest;
+      in_next.c[t] = re_i.sol[t].c;
+    end
+    for (int t = 0; t < SliceOrders; t++) begin
+      exact.c[t]  = re_i.sol[t].c;
+      exact.z0[t] = re_i.sol[t].z0;
+    end
+    linear.xlin  = re_i.xlin;
+    linear.gamma = re_i.gamma;
+    case (re_i.re.tok.job.mode)
+      ModeExact:  in_next.c = vol_llr_targets_t'(exact);
+      ModeLinear: in_next.c = vol_llr_targets_t'(linear);
+      default:    ;
+    endcase
+  end
+
+  // Copy the tail pointer for each half of an entry
+  // The copies keep each load enable under 1,500 pins. The attribute stops synthesis from
+  // joining them again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_count_q <= '0;
       in_head_q  <= 1'b0;
-      in_tail_q  <= 1'b0;
+      in_tail_q  <= '0;
       pr_count_q <= '0;
       pr_head_q  <= 1'b0;
       pr_tail_q  <= 1'b0;
     end else begin
-      in_count_q <= in_count_q + 2'(re_valid_i && re_ready_o) - 2'(in_pop);
-      in_tail_q  <= in_tail_q ^ (re_valid_i && re_ready_o);
+      in_count_q <= in_count_q + 2'(in_push) - 2'(in_pop);
+      in_tail_q  <= in_tail_q ^ {2{in_push}};
       in_head_q  <= in_head_q ^ in_pop;
       pr_count_q <= pr_count_q + 2'(prior_valid_i && prior_ready_o) - 2'(pr_pop);
       pr_tail_q  <= pr_tail_q ^ (prior_valid_i && prior_ready_o);
@@ -142,8 +177,16 @@ module vol_llr
   end
 
   always_ff @(posedge clk_i) begin
-    if (re_valid_i && re_ready_o) begin
-      in_q[in_tail_q] <= re_i;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (in_push && in_tail_q[0] == 1'(k)) begin
+        in_q[k].re <= in_next.re;
+        in_q[k].nearest <= in_next.nearest;
+        in_q[k].quad <= in_next.quad;
+        in_q[k].c[1:0] <= in_next.c[1:0];
+      end
+      if (in_push && in_tail_q[1] == 1'(k)) begin
+        in_q[k].c[3:2] <= in_next.c[3:2];
+      end
     end
     if (prior_valid_i && prior_ready_o) begin
       pr_q[pr_tail_q] <= prior_i;
@@ -175,7 +218,6 @@ module vol_llr
       .store_data_o   (store_data),
       .drive_free_i   (drive_free_i),
       .sweep_free_i   (sweep_free_i),
-      .lin_free_i     (lin_free),
       .tab_valid_o    (line_valid),
       .tab_o          (line),
       .slc_valid_o    (slc_valid_o),
@@ -185,9 +227,7 @@ module vol_llr
       .re_o           (cost_re)
   );
 
-  // Keep the lines of linear REs here and pass the others on
-  assign lin_tab_valid = line_valid && (line.dest == TabLinear);
-  assign tab_valid_o = line_valid && (line.dest != TabLinear);
+  assign tab_valid_o = line_valid;
   assign tab_o = line;
 
   // ---------------------------------------------------------------------------
@@ -223,9 +263,6 @@ module vol_llr
       .re_valid_i (lin_re_valid),
       .re_ready_o (lin_re_ready),
       .re_i       (cost_re),
-      .tab_valid_i(lin_tab_valid),
-      .tab_i      (line),
-      .free_o     (lin_free),
       .allow_i    (lin_allow),
       .busy_o     (lin_busy),
       .out_valid_o(lin_valid),
@@ -237,8 +274,10 @@ module vol_llr
   // ---------------------------------------------------------------------------
 
   assign prior_room = (32'(prior_count_q) < PriorDepth);
-  assign prior_next = prior_pop ? prior_read_q + 1'b1 : prior_read_q;
 
+  // Keep a copy of both pointers per column
+  // The copies keep the address decode of each column under 1,500 pins. The attribute stops
+  // synthesis from joining them again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prior_write_q <= '0;
@@ -246,10 +285,12 @@ module vol_llr
       prior_count_q <= '0;
       prior_held_q  <= 1'b0;
     end else begin
-      if (store) begin
-        prior_write_q <= prior_write_q + 1'b1;
+      for (int unsigned col = 0; col < PriorCols; col++) begin
+        if (store) begin
+          prior_write_q[col] <= prior_write_q[col] + 1'b1;
+        end
+        prior_read_q[col] <= prior_next[col];
       end
-      prior_read_q  <= prior_next;
       prior_count_q <= prior_count_q + PriorCountW'(store) - PriorCountW'(prior_pop);
       prior_held_q  <= (prior_count_q - PriorCountW'(prior_pop)) != '0;
     end
@@ -258,18 +299,22 @@ module vol_llr
   // Read the head entry one cycle ahead
   // An entry becomes visible two cycles after its write, because the store returns the
   // old word for a read in the cycle of the write.
-  vol_ram_1r1w #(
-      .Width(DataW),
-      .Depth(PriorDepth)
-  ) u_prior_ram (
-      .clk_i  (clk_i),
-      .we_i   (store),
-      .waddr_i(prior_write_q),
-      .wdata_i(store_data),
-      .re_i   (1'b1),
-      .raddr_i(prior_next),
-      .rdata_o(prior_head)
-  );
+  for (genvar col = 0; col < PriorCols; col++) begin : g_prior_col
+    assign prior_next[col] = prior_pop ? prior_read_q[col] + 1'b1 : prior_read_q[col];
+
+    vol_ram_1r1w #(
+        .Width(PriorColW),
+        .Depth(PriorDepth)
+    ) u_prior_ram (
+        .clk_i  (clk_i),
+        .we_i   (store),
+        .waddr_i(prior_write_q[col]),
+        .wdata_i(store_data[col*PriorColW+:PriorColW]),
+        .re_i   (1'b1),
+        .raddr_i(prior_next[col]),
+        .rdata_o(prior_head[col*PriorColW+:PriorColW])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Output stage and packing
@@ -337,6 +382,18 @@ module vol_llr
   else $error("vol_llr: lane RE closed that was never sent");
   assert property (@(posedge clk_i) disable iff (!rst_ni) lin_valid |-> lane_count_q == '0)
   else $error("vol_llr: linear layer beside a lane RE");
+
+  // Linear REs write no table lines
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid |-> line.dest != TabLinear)
+  else $error("vol_llr: table line of a linear RE");
+
+  // Pointer copies agree
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_tail_q[0] == in_tail_q[1])
+  else $error("vol_llr: copies of the input tail pointer differ");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prior_write_q == {PriorCols{prior_write_q[0]}} &&
+                   prior_read_q == {PriorCols{prior_read_q[0]}})
+  else $error("vol_llr: copies of the a priori pointers differ");
 `endif
 
 endmodule

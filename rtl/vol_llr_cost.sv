@@ -16,10 +16,9 @@ module vol_llr_cost
     // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_pop_o,
-    // The estimate's factors and constants come from the chbuf response, so the
-    // record's own copies and its matched-filter fields are not read
+    // The unused bits of the exact and linear views of the targets are never read
     // verilator lint_off UNUSEDSIGNAL
-    input vol_re_sol_t re_i,
+    input vol_llr_re_t re_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic prior_valid_i,
     output logic prior_pop_o,
@@ -37,7 +36,6 @@ module vol_llr_cost
     output logic [DataW-1:0] store_data_o,
     input logic drive_free_i,
     input logic sweep_free_i,
-    input logic lin_free_i,
     output logic tab_valid_o,
     output vol_tab_line_t tab_o,
     output logic slc_valid_o,
@@ -149,6 +147,19 @@ module vol_llr_cost
     logic [TabSlotW-1:0] slot;
   } slice_tag_t;
 
+  // Record as written at the join, without its thresholds
+  typedef struct packed {
+    vol_re_hdr_t re;
+    logic [MaxLayers-1:0] erase;
+    logic [TabSlotW-1:0] slot;
+    logic [KoutW-1:0] k_out;
+    vol_llr_targets_t c;
+  } rec_t;
+
+  if (ChbReadLatency < 2) begin : g_latency_check
+    $error("vol_llr_cost: the join controls are copied from the second cycle of the read");
+  end
+
   if (MinGap < ChbReadLatency + 2) begin : g_gap_check
     $error("vol_llr_cost: an early take must come after the commit of the RE before");
   end
@@ -191,16 +202,28 @@ module vol_llr_cost
   est_t est;
   logic [DriveCountW-1:0] drive_used_q;
   logic [StoreCountW-1:0] sweep_used_q;
-  logic [StoreCountW-1:0] lin_used_q;
   logic [TrCtxW-1:0] drive_ptr_q;
   logic [StorePtrW-1:0] sweep_ptr_q;
-  logic [StorePtrW-1:0] lin_ptr_q;
+
+  // Copies of the join controls, each for a group of register bits
+  // The copies keep every load enable and select under 1,500 pins. The attribute stops
+  // synthesis from joining them again. Group 0 holds the factors of orderings 0 and 1,
+  // group 1 those of orderings 2 and 3, and group 2 the rest.
+  logic late_next;
+  logic commit_next;
+  logic [SlotW-1:0] rec_next;
+  (* keep *) logic [2:0] late_q;
+  (* keep *) logic [2:0] hold_load_q;
+  (* keep *) logic [1:0] weigh_q;
+  (* keep *) logic [Slots-1:0][1:0] rec_write_q;
 
   logic [SlotW:0] count_q;
   logic [SlotW-1:0] head_q;
   logic [SlotW-1:0] tail_q;
   logic [Slots-1:0] done_q;
-  vol_re_cost_t [Slots-1:0] rec_q;
+  rec_t rec_in;
+  rec_t [Slots-1:0] rec_q;
+  logic [Slots-1:0][MaxOrders-1:0][MetricW-1:0] rec_thr_q;
 
   assign need_prior = re_i.re.tok.job.apriori_en;
   assign re_nt = re_i.re.tok.job.nt;
@@ -227,11 +250,12 @@ module vol_llr_cost
     case (dest)
       TabDrive: dest_room = 32'(drive_used_q) < TrContexts;
       TabSweep: dest_room = 32'(sweep_used_q) < TabSlots;
-      default:  dest_room = 32'(lin_used_q) < TabSlots;
+      default:  dest_room = 1'b1;
     endcase
   end
 
-  // Ask for the estimate once the RE has a record slot, a store slot and its prior
+  // Ask for the estimate once the RE has a record slot, a store slot if it has lines, and its
+  // prior
   // The next response is joined only after the lines of this RE are out, because the lines
   // read the weight and hold registers that it overwrites. The request is made one cycle
   // early where it can be, and its response then waits a cycle, so that a cycle in which
@@ -272,18 +296,57 @@ module vol_llr_cost
     est_rsp.k_out = chb_rsp_i.gconst.k_out;
   end
 
+  // Keep every response for a cycle, which is when a late join reads it
   always_ff @(posedge clk_i) begin
-    if (arrive && arrive_way.early) begin
-      est_q <= est_rsp;
-    end
+    est_q <= est_rsp;
   end
 
-  assign est = commit_late ? est_q : est_rsp;
+  // Pick the held response by group
+  always_comb begin
+    est = est_q;
+    for (int t = 0; t < MaxOrders; t++) begin
+      if (!late_q[t/2]) begin
+        est.l_off[t] = est_rsp.l_off[t];
+      end
+    end
+    if (!late_q[2]) begin
+      est.l_diag = est_rsp.l_diag;
+      est.dfe    = est_rsp.dfe;
+      est.winv_m = est_rsp.winv_m;
+      est.winv_e = est_rsp.winv_e;
+      est.erase  = est_rsp.erase;
+      est.k_in   = est_rsp.k_in;
+      est.mcq2   = est_rsp.mcq2;
+      est.k_out  = est_rsp.k_out;
+    end
+  end
   assign re_pop_o = commit;
   assign prior_pop_o = commit && need_prior;
   assign store_o = commit;
   assign store_data_o = need_prior ? prior_i : '0;
   assign pop = re_valid_o && re_ready_i;
+
+  // Form the join of the next cycle from the read pipeline
+  assign late_next = pipe_valid_q[ChbReadLatency-1] && pipe_way_q[ChbReadLatency-1].early;
+  assign commit_next = late_next ||
+      (pipe_valid_q[ChbReadLatency-2] && !pipe_way_q[ChbReadLatency-2].early);
+  assign rec_next = late_next ? pipe_way_q[ChbReadLatency-1].rec : pipe_way_q[ChbReadLatency-2].rec;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q      <= '0;
+      hold_load_q <= '0;
+      weigh_q     <= '0;
+      rec_write_q <= '0;
+    end else begin
+      late_q      <= {3{late_next}};
+      hold_load_q <= {3{commit_next}};
+      weigh_q     <= {2{commit_next}};
+      for (int unsigned k = 0; k < Slots; k++) begin
+        rec_write_q[k] <= {2{commit_next && rec_next == SlotW'(k)}};
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,10 +354,8 @@ module vol_llr_cost
       pipe_valid_q <= '0;
       drive_used_q <= '0;
       sweep_used_q <= '0;
-      lin_used_q   <= '0;
       drive_ptr_q  <= '0;
       sweep_ptr_q  <= '0;
-      lin_ptr_q    <= '0;
     end else begin
       gap_q <= take ? re_gap + GapW'(early) : (gap_q != '0) ? gap_q - 1'b1 : '0;
       pipe_valid_q <= {pipe_valid_q[ChbReadLatency-1:0], take};
@@ -302,12 +363,11 @@ module vol_llr_cost
           DriveCountW'(drive_free_i);
       sweep_used_q <= sweep_used_q + StoreCountW'(take && dest == TabSweep) -
           StoreCountW'(sweep_free_i);
-      lin_used_q <= lin_used_q + StoreCountW'(take && dest == TabLinear) - StoreCountW'(lin_free_i);
       if (take) begin
         case (dest)
           TabDrive: drive_ptr_q <= drive_ptr_q + 1'b1;
           TabSweep: sweep_ptr_q <= next_store(sweep_ptr_q);
-          default:  lin_ptr_q <= next_store(lin_ptr_q);
+          default:  ;
         endcase
       end
     end
@@ -321,7 +381,7 @@ module vol_llr_cost
     case (dest)
       TabDrive: taken.slot = TabSlotW'(drive_ptr_q);
       TabSweep: taken.slot = TabSlotW'(sweep_ptr_q);
-      default:  taken.slot = TabSlotW'(lin_ptr_q);
+      default:  taken.slot = '0;
     endcase
     taken.lines = re_lines;
     pipe_way_q <= {pipe_way_q[ChbReadLatency-1:0], taken};
@@ -337,14 +397,14 @@ module vol_llr_cost
   logic [MaxLevels-1:0][BiasW-1:0] bias_q;
   hold_t hold_q;
 
-  // Weigh each a priori byte and each bias level
+  // Weigh each a priori byte and each bias level, half of the bytes per copy of the join
   always_ff @(posedge clk_i) begin
     logic signed [LlrW-1:0] la;
     logic [LlrW-1:0] magnitude;
     logic [WeightRawW-1:0] product;
     logic [BiasRawW-1:0] bias_product;
-    if (commit) begin
-      for (int unsigned k = 0; k < Bytes; k++) begin
+    for (int unsigned k = 0; k < Bytes; k++) begin
+      if (weigh_q[k/(Bytes/2)]) begin
         la = need_prior ? prior_i[8*k+:8] : '0;
         magnitude = la[LlrW-1] ? LlrW'(-la) : LlrW'(la);
         product = WeightRawW'(magnitude) * WeightRawW'(est.k_in);
@@ -352,30 +412,32 @@ module vol_llr_cost
         positive_q[k] <= !la[LlrW-1] && (la != '0);
         negative_q[k] <= la[LlrW-1];
       end
-      // Leave the bias out in linear mode, whose estimate is already unbiased
+    end
+    if (weigh_q[0]) begin
       for (int unsigned j = 0; j < MaxLevels; j++) begin
         bias_product = BiasRawW'(est.mcq2) * BiasRawW'(BiasFactor[re_i.re.tok.job.modulation][j]);
-        bias_q[j] <= (re_i.re.tok.job.mode == ModeLinear) ? '0 :
-            BiasW'((bias_product + BiasRawW'(2048)) >> 12);
+        bias_q[j] <= BiasW'((bias_product + BiasRawW'(2048)) >> 12);
       end
     end
   end
 
   // Keep the factors, labels and quadratic parts for the lines
   always_ff @(posedge clk_i) begin
-    if (commit) begin
+    for (int t = 0; t < MaxOrders; t++) begin
+      if (hold_load_q[t/2]) begin
+        hold_q.l_off[t] <= est.l_off[t];
+      end
+    end
+    if (hold_load_q[2]) begin
       hold_q.way <= way;
       hold_q.nt <= re_nt;
       hold_q.modulation <= re_i.re.tok.job.modulation;
       hold_q.slice_on <= (re_i.re.tok.job.mode == ModeExact) && (re_nt == 3'd2);
       hold_q.l_diag <= est.l_diag;
-      hold_q.l_off <= est.l_off;
       hold_q.dfe <= est.dfe;
       hold_q.winv_m <= est.winv_m;
       hold_q.winv_e <= est.winv_e;
-      for (int t = 0; t < MaxOrders; t++) begin
-        hold_q.nearest[t] <= re_i.sol[t].nearest;
-      end
+      hold_q.nearest <= re_i.nearest;
       hold_q.quad <= re_i.quad;
     end
   end
@@ -408,12 +470,13 @@ module vol_llr_cost
   assign line_last  = line_on_q && (line_index_q == hold_q.way.lines);
   assign line_layer = line_index_q[LayerW-1:0];
 
+  // Write no lines for a linear RE, whose record carries its a priori bytes instead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_on_q    <= 1'b0;
       line_index_q <= '0;
     end else if (commit) begin
-      line_on_q    <= 1'b1;
+      line_on_q    <= way.dest != TabLinear;
       line_index_q <= '0;
     end else if (line_last) begin
       line_on_q <= 1'b0;
@@ -692,6 +755,9 @@ module vol_llr_cost
         head_q <= next_slot(head_q);
         done_q[head_q] <= 1'b0;
       end
+      if (commit && way.dest == TabLinear) begin
+        done_q[way.rec] <= 1'b1;
+      end
       if (fin_q && !fin_exact_q) begin
         done_q[fin_rec_q] <= 1'b1;
       end
@@ -701,40 +767,68 @@ module vol_llr_cost
     end
   end
 
-  // Fill a record from the RE and the response, and its thresholds after the last line
+  // Fill a record from the RE and the response
+  // A linear RE also takes its a priori bytes and K_in, from which the linear unit forms its
+  // costs.
+  always_comb begin
+    vol_llr_linear_t linear;
+    rec_in.re = re_i.re;
+    rec_in.erase = est.erase;
+    rec_in.slot = way.slot;
+    rec_in.k_out = est.k_out;
+    rec_in.c = re_i.c;
+    linear = vol_llr_linear_t'(re_i.c);
+    linear.prior = need_prior ? prior_i : '0;
+    linear.k_in = est.k_in;
+    if (re_i.re.tok.job.mode == ModeLinear) begin
+      rec_in.c = vol_llr_targets_t'(linear);
+    end
+  end
+
+  // Write each half of the record through its own copy of the join
   always_ff @(posedge clk_i) begin
-    if (commit) begin
-      rec_q[way.rec].re.tok <= re_i.re.tok;
-      rec_q[way.rec].re.clip <= re_i.re.clip;
-      rec_q[way.rec].re.poisoned <= re_i.re.poisoned;
-      rec_q[way.rec].erase <= est.erase;
-      rec_q[way.rec].slot <= way.slot;
-      rec_q[way.rec].k_out <= est.k_out;
-      for (int t = 0; t < MaxOrders; t++) begin
-        rec_q[way.rec].c[t] <= re_i.sol[t].c;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      if (rec_write_q[k][0]) begin
+        rec_q[k].re <= rec_in.re;
+        rec_q[k].erase <= rec_in.erase;
+        rec_q[k].slot <= rec_in.slot;
+        rec_q[k].k_out <= rec_in.k_out;
+        rec_q[k].c[1:0] <= rec_in.c[1:0];
       end
-      for (int t = 0; t < SliceOrders; t++) begin
-        rec_q[way.rec].z0[t] <= re_i.sol[t].z0;
+      if (rec_write_q[k][1]) begin
+        rec_q[k].c[3:2] <= rec_in.c[3:2];
       end
-      rec_q[way.rec].xlin  <= re_i.xlin;
-      rec_q[way.rec].gamma <= re_i.gamma;
     end
     if (fin_q) begin
-      rec_q[fin_rec_q].threshold <= thr_final;
+      rec_thr_q[fin_rec_q] <= thr_final;
     end
   end
 
   // Select the oldest record by comparison, because six slots leave two codes of the pointer
   // unused
   always_comb begin
+    rec_t rec;
+    // Only the decision-feedback targets are read from the exact view
+    // verilator lint_off UNUSEDSIGNAL
+    vol_llr_exact_t exact;
+    // verilator lint_on UNUSEDSIGNAL
     re_valid_o = done_q[0];
-    re_o = rec_q[0];
+    rec = rec_q[0];
+    re_o.threshold = rec_thr_q[0];
     for (int k = 1; k < Slots; k++) begin
       if (head_q == SlotW'(k)) begin
         re_valid_o = done_q[k];
-        re_o = rec_q[k];
+        rec = rec_q[k];
+        re_o.threshold = rec_thr_q[k];
       end
     end
+    exact = vol_llr_exact_t'(rec.c);
+    re_o.re = rec.re;
+    re_o.erase = rec.erase;
+    re_o.slot = rec.slot;
+    re_o.k_out = rec.k_out;
+    re_o.c = rec.c;
+    re_o.z0 = exact.z0;
   end
 
 `ifndef SYNTHESIS
@@ -795,16 +889,23 @@ module vol_llr_cost
   else $error("vol_llr_cost: trellis context returned that was never written");
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_free_i |-> sweep_used_q != '0)
   else $error("vol_llr_cost: sweep slot returned that was never written");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lin_free_i |-> lin_used_q != '0)
-  else $error("vol_llr_cost: linear slot returned that was never written");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(drive_used_q) <= TrContexts &&
-                   32'(sweep_used_q) <= TabSlots && 32'(lin_used_q) <= TabSlots)
+                   32'(sweep_used_q) <= TabSlots)
   else $error("vol_llr_cost: store slot overflow");
 
-  // Linear REs take the prior alone
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   line_on_q && hold_q.way.dest == TabLinear |-> bias_q == '0)
-  else $error("vol_llr_cost: bias in a linear-mode table");
+  // Linear REs write no lines
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_on_q |-> hold_q.way.dest != TabLinear)
+  else $error("vol_llr_cost: table line of a linear RE");
+
+  // Copies of the join agree with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q == {3{commit_late}} &&
+                   hold_load_q == {3{commit}} && weigh_q == {2{commit}})
+  else $error("vol_llr_cost: copy of the join differs");
+  for (genvar k = 0; k < Slots; k++) begin : g_write_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rec_write_q[k] == {2{commit && way.rec == SlotW'(k)}})
+    else $error("vol_llr_cost: record write copy of slot %0d differs", k);
+  end
 `endif
 
 endmodule

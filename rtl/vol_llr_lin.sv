@@ -16,13 +16,10 @@ module vol_llr_lin
     // verilator lint_on SYNCASYNCNET
     input logic re_valid_i,
     output logic re_ready_o,
-    // Substitution results and thresholds belong to the lanes
+    // Slots, thresholds and the unused target bits belong to the lanes
     // verilator lint_off UNUSEDSIGNAL
     input vol_re_cost_t re_i,
-    input logic tab_valid_i,
-    input vol_tab_line_t tab_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic free_o,
     input logic allow_i,
     output logic busy_o,
     output logic out_valid_o,
@@ -47,10 +44,9 @@ module vol_llr_lin
   localparam int unsigned Amps = MaxLevels / 2;
   localparam int unsigned FlightW = $clog2(Stages + 2);
   localparam int unsigned ReFlightW = $clog2(LaneReInFlight + 1);
-  localparam int unsigned StorePtrW = $clog2(TabSlots);
-  localparam int unsigned StoreAddrW = StorePtrW + LayerW;
-
-  typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] prior_t;
+  localparam int unsigned PriorRawW = LlrW + KinW;
+  localparam int unsigned PriorWeightW = PriorRawW - 8;
+  localparam int unsigned PriorSumW = MetricW + 3;
 
   // Fields of the RE that the layers need
   typedef struct packed {
@@ -58,7 +54,8 @@ module vol_llr_lin
     vol_mod_e modulation;
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
     logic [MaxLayers-1:0][LinWeightW-1:0] weight;
-    logic [StorePtrW-1:0] slot;
+    logic [MaxLayers*MaxBits-1:0][LlrW-1:0] prior;
+    logic [KinW-1:0] k_in;
   } held_t;
 
   // Fields of a layer that ride beside the arithmetic
@@ -67,8 +64,23 @@ module vol_llr_lin
     logic [LayerW-1:0] layer;
     logic last;
     vol_mod_e modulation;
-    logic [StorePtrW-1:0] slot;
   } side_t;
+
+  // Axis bits of every level, [modulation][level], inverse of axis_level
+  typedef logic [3:0][MaxLevels-1:0][3:0] level_tab_t;
+
+  function automatic level_tab_t level_bits_table();
+    level_tab_t tab;
+    tab = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
+        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam level_tab_t LevelBits = level_bits_table();
 
   // Odd amplitude index (|a| - 1) / 2 and sign of every level, [modulation][level]
   typedef logic [3:0][MaxLevels-1:0][2:0] amp_tab_t;
@@ -95,6 +107,10 @@ module vol_llr_lin
   // ---------------------------------------------------------------------------
 
   logic held_q;
+  // The free bits of the linear view are not read
+  // verilator lint_off UNUSEDSIGNAL
+  vol_llr_linear_t linear;
+  // verilator lint_on UNUSEDSIGNAL
   held_t re_q;
   logic [LayerW-1:0] layer_q;
   logic issue;
@@ -134,6 +150,8 @@ module vol_llr_lin
     end
   end
 
+  assign linear = vol_llr_linear_t'(re_i.c);
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       re_q.ctx.tok <= re_i.re.tok;
@@ -142,9 +160,10 @@ module vol_llr_lin
       re_q.ctx.erase <= re_i.erase;
       re_q.ctx.k_out <= re_i.k_out;
       re_q.modulation <= re_i.re.tok.job.modulation;
-      re_q.xlin <= re_i.xlin;
-      re_q.weight <= re_i.gamma;
-      re_q.slot <= StorePtrW'(re_i.slot);
+      re_q.xlin <= linear.xlin;
+      re_q.weight <= linear.gamma;
+      re_q.prior <= linear.prior;
+      re_q.k_in <= linear.k_in;
     end
   end
 
@@ -175,7 +194,6 @@ module vol_llr_lin
     side.layer = layer_q;
     side.last = issue_last;
     side.modulation = re_q.modulation;
-    side.slot = re_q.slot;
     if (issue) begin
       side_q[0] <= side;
     end
@@ -186,23 +204,65 @@ module vol_llr_lin
     end
   end
 
-  // Store the prior costs of every layer by slot, and read a layer's word for stage 5
-  prior_t prior_word;
+  // ---------------------------------------------------------------------------
+  // A priori costs, beside stages 1 to 4
+  // ---------------------------------------------------------------------------
 
-  assign free_o = valid_q[2] && side_q[2].last;
+  // The cost of level j on an axis is the sum of the weights rnd(|la| K_in, 8) of the
+  // axis bits whose a priori sign disagrees with the bit of level j. A zero byte has zero
+  // weight, so the sign bit alone decides.
+  logic [MaxBits-1:0][LlrW-1:0] prior_byte_q;
+  logic [KinW-1:0] prior_k_in_q;
+  logic [MaxBits-1:0][LlrW-1:0] prior_late_q;
+  logic [KinW-1:0] prior_k_late_q;
+  logic [MaxBits-1:0][PriorWeightW-1:0] prior_weight_q;
+  logic [MaxBits-1:0] prior_negative_q;
+  logic [1:0][MaxLevels-1:0][MetricW-1:0] prior_cost_q;
 
-  vol_ram_1r1w #(
-      .Width($bits(prior_t)),
-      .Depth(TabSlots * MaxLayers)
-  ) u_prior_store (
-      .clk_i  (clk_i),
-      .we_i   (tab_valid_i),
-      .waddr_i(StoreAddrW'({StorePtrW'(tab_i.slot), tab_i.index[LayerW-1:0]})),
-      .wdata_i(tab_i.cost),
-      .re_i   (valid_q[2]),
-      .raddr_i(StoreAddrW'({side_q[2].slot, side_q[2].layer})),
-      .rdata_o(prior_word)
-  );
+  // Stage 1: pick the bytes of the layer
+  always_ff @(posedge clk_i) begin
+    int unsigned q;
+    q = int'(bits_per_sym(re_q.modulation));
+    if (issue) begin
+      for (int unsigned b = 0; b < MaxBits; b++) begin
+        prior_byte_q[b] <= (b < q) ? re_q.prior[int'(layer_q)*q+b] : '0;
+      end
+      prior_k_in_q <= re_q.k_in;
+    end
+  end
+
+  // Stages 2 to 4 load in every cycle, because their valid travels beside them
+  always_ff @(posedge clk_i) begin
+    logic [LlrW-1:0] magnitude;
+    logic [PriorRawW-1:0] product;
+    logic [PriorSumW-1:0] sum;
+    int unsigned q;
+    prior_late_q   <= prior_byte_q;
+    prior_k_late_q <= prior_k_in_q;
+
+    // Stage 3: weigh each byte
+    for (int unsigned b = 0; b < MaxBits; b++) begin
+      magnitude = prior_late_q[b][LlrW-1] ? LlrW'(-prior_late_q[b]) : prior_late_q[b];
+      product   = PriorRawW'(magnitude) * PriorRawW'(prior_k_late_q);
+      prior_weight_q[b]   <= PriorWeightW'((product + PriorRawW'(128)) >> 8);
+      prior_negative_q[b] <= prior_late_q[b][LlrW-1];
+    end
+
+    // Stage 4: add the disagreeing weights of every level
+    q = int'(bits_per_sym(side_q[2].modulation));
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned j = 0; j < MaxLevels; j++) begin
+        sum = '0;
+        for (int unsigned m = 0; m < 4; m++) begin
+          if (2 * m < q &&
+              LevelBits[side_q[2].modulation][j][m] != prior_negative_q[2*m+axis]) begin
+            sum = sum + PriorSumW'(prior_weight_q[2*m+axis]);
+          end
+        end
+        prior_cost_q[axis][j] <= (sum > PriorSumW'(MetricMax)) ? MetricMax : MetricW'(sum);
+      end
+    end
+  end
 
   // Stage 1: square the estimate and form w xt in halves
   logic [1:0][SquareW-1:0] square_q;
@@ -238,25 +298,23 @@ module vol_llr_lin
     logic [SquareLowW-1:0] square_low;
     logic [LinWeightW-WeightLowW-1:0] weight_high;
     logic [WeightLowW-1:0] weight_low;
-    if (valid_q[0]) begin
-      weight_high = weight_q[LinWeightW-1:WeightLowW];
-      weight_low  = weight_q[WeightLowW-1:0];
-      for (int unsigned axis = 0; axis < 2; axis++) begin
-        square_high = square_q[axis][SquareW-1:SquareLowW];
-        square_low  = square_q[axis][SquareLowW-1:0];
-        const_part_q[axis][1][1] <= PartW'(square_high * weight_high);
-        const_part_q[axis][1][0] <= PartW'(square_high * weight_low);
-        const_part_q[axis][0][1] <= PartW'(square_low * weight_high);
-        const_part_q[axis][0][0] <= PartW'(square_low * weight_low);
-        slope_q[axis] <= (SlopeW'($signed(
-            slope_part_q[axis][1]
-        )) <<< WeightLowW) + SlopeW'($signed(
-            slope_part_q[axis][0]
-        ));
-      end
-      for (int unsigned index = 0; index < Amps; index++) begin
-        amp_weight_q[index] <= AmpWeightW'(weight_q) * AmpWeightW'((2 * index + 1) ** 2);
-      end
+    weight_high = weight_q[LinWeightW-1:WeightLowW];
+    weight_low  = weight_q[WeightLowW-1:0];
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      square_high = square_q[axis][SquareW-1:SquareLowW];
+      square_low  = square_q[axis][SquareLowW-1:0];
+      const_part_q[axis][1][1] <= PartW'(square_high * weight_high);
+      const_part_q[axis][1][0] <= PartW'(square_high * weight_low);
+      const_part_q[axis][0][1] <= PartW'(square_low * weight_high);
+      const_part_q[axis][0][0] <= PartW'(square_low * weight_low);
+      slope_q[axis] <= (SlopeW'($signed(
+          slope_part_q[axis][1]
+      )) <<< WeightLowW) + SlopeW'($signed(
+          slope_part_q[axis][0]
+      ));
+    end
+    for (int unsigned index = 0; index < Amps; index++) begin
+      amp_weight_q[index] <= AmpWeightW'(weight_q) * AmpWeightW'((2 * index + 1) ** 2);
     end
   end
 
@@ -268,21 +326,19 @@ module vol_llr_lin
   logic [Amps-1:0][AmpWeightW-AmpLowW-1:0] amp_high_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      for (int unsigned axis = 0; axis < 2; axis++) begin
-        // Concatenate the high and low quarters, because they never overlap
-        const_q[axis] <= ConstW'({const_part_q[axis][1][1], const_part_q[axis][0][0]}) +
-            (ConstW'(const_part_q[axis][1][0]) << SquareLowW) +
-            (ConstW'(const_part_q[axis][0][1]) << WeightLowW);
-        for (int unsigned index = 0; index < Amps; index++) begin
-          mult_q[axis][index] <= MultW'($signed(slope_q[axis])) * $signed(MultW'(2 * index + 1));
-        end
-      end
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      // Concatenate the high and low quarters, because they never overlap
+      const_q[axis] <= ConstW'({const_part_q[axis][1][1], const_part_q[axis][0][0]}) +
+          (ConstW'(const_part_q[axis][1][0]) << SquareLowW) +
+          (ConstW'(const_part_q[axis][0][1]) << WeightLowW);
       for (int unsigned index = 0; index < Amps; index++) begin
-        amp_round_q[index] <= (AmpLowW + 1)'(amp_weight_q[index][AmpLowW-1:0]) +
-            (AmpLowW + 1)'(1 << (AmpLowW - 1));
-        amp_high_q[index] <= amp_weight_q[index][AmpWeightW-1:AmpLowW];
+        mult_q[axis][index] <= MultW'($signed(slope_q[axis])) * $signed(MultW'(2 * index + 1));
       end
+    end
+    for (int unsigned index = 0; index < Amps; index++) begin
+      amp_round_q[index] <= (AmpLowW + 1)'(amp_weight_q[index][AmpLowW-1:0]) +
+          (AmpLowW + 1)'(1 << (AmpLowW - 1));
+      amp_high_q[index] <= amp_weight_q[index][AmpWeightW-1:AmpLowW];
     end
   end
 
@@ -295,20 +351,18 @@ module vol_llr_lin
     logic signed [MultW-1:0] slope_term;
     logic [LevelSumW-1:0] round_term;
     logic [2:0] index;
-    if (valid_q[2]) begin
-      for (int unsigned j = 0; j < MaxLevels; j++) begin
-        index = AmpIndex[side_q[2].modulation][j];
-        level_weight_q[j] <= amp_high_q[index];
-        round_term = LevelSumW'(amp_round_q[index]) << (MetricShift - AmpLowW);
-        for (int unsigned axis = 0; axis < 2; axis++) begin
-          slope_term = mult_q[axis][index];
-          if (32'(j) < 32'(levels_per_axis(side_q[2].modulation)) / 2) begin
-            sum = LevelSumW'(const_q[axis]) + (LevelSumW'(slope_term) <<< 11) + round_term;
-          end else begin
-            sum = LevelSumW'(const_q[axis]) - (LevelSumW'(slope_term) <<< 11) + round_term;
-          end
-          level_q[axis][j] <= LevelTermW'(sum >>> MetricShift);
+    for (int unsigned j = 0; j < MaxLevels; j++) begin
+      index = AmpIndex[side_q[2].modulation][j];
+      level_weight_q[j] <= amp_high_q[index];
+      round_term = LevelSumW'(amp_round_q[index]) << (MetricShift - AmpLowW);
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        slope_term = mult_q[axis][index];
+        if (32'(j) < 32'(levels_per_axis(side_q[2].modulation)) / 2) begin
+          sum = LevelSumW'(const_q[axis]) + (LevelSumW'(slope_term) <<< 11) + round_term;
+        end else begin
+          sum = LevelSumW'(const_q[axis]) - (LevelSumW'(slope_term) <<< 11) + round_term;
         end
+        level_q[axis][j] <= LevelTermW'(sum >>> MetricShift);
       end
     end
   end
@@ -336,7 +390,7 @@ module vol_llr_lin
       for (int unsigned axis = 0; axis < 2; axis++) begin
         for (int unsigned j = 0; j < MaxLevels; j++) begin
           sum = MetricSumW'($signed(level_q[axis][j])) + MetricSumW'(level_weight_q[j]) +
-              MetricSumW'(prior_word[axis][j]);
+              MetricSumW'(prior_cost_q[axis][j]);
           if (j >= levels || sum > MetricSumW'(MetricMax)) begin
             out_q.minima[axis][j] <= MetricMax;
           end else begin
@@ -368,37 +422,10 @@ module vol_llr_lin
   ) + 1'b1)
   else $error("vol_llr_lin: layers of an RE out of order");
 
-  // Store slots are written while free and read only after every layer is written
-  logic [TabSlots-1:0] slot_busy_q;
-  logic [TabSlots-1:0][MaxLayers-1:0] slot_filled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_busy_q   <= '0;
-      slot_filled_q <= '0;
-    end else begin
-      if (tab_valid_i) begin
-        slot_filled_q[StorePtrW'(tab_i.slot)][tab_i.index[LayerW-1:0]] <= 1'b1;
-      end
-      if (take) begin
-        slot_busy_q[StorePtrW'(re_i.slot)] <= 1'b1;
-      end
-      if (free_o) begin
-        slot_busy_q[side_q[2].slot]   <= 1'b0;
-        slot_filled_q[side_q[2].slot] <= '0;
-      end
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tab_valid_i |->
-                   32'(tab_i.slot) < TabSlots && !slot_busy_q[StorePtrW'(tab_i.slot)] && tab_i.cost_valid)
-  else $error("vol_llr_lin: table line into a slot in use");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |->
-                   slot_filled_q[StorePtrW'(re_i.slot)][0] && !slot_busy_q[StorePtrW'(re_i.slot)])
-  else $error("vol_llr_lin: RE taken before its table lines");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] |->
-                   slot_busy_q[side_q[2].slot] && slot_filled_q[side_q[2].slot][side_q[2].layer])
-  else $error("vol_llr_lin: prior read from a slot not written");
+  // A priori bytes only where the job has them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take && !re_i.re.tok.job.apriori_en |-> linear.prior == '0)
+  else $error("vol_llr_lin: a priori bytes in a job without them");
 
   // Layers in flight never exceed the pipeline
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_q) <= Stages + 1)

@@ -747,18 +747,49 @@ package vol_pkg;
     logic [1:0][MaxLevels-2:0][ZW-1:0] threshold;
   } vol_tab_slice_t;
 
+  // Targets of every ordering and depth. Exact mode reads orderings 0 and 1
+  // only, and linear mode none, so vol_llr keeps the other fields of those
+  // modes in the same bits (vol_llr_exact_t, vol_llr_linear_t).
+  typedef logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] vol_llr_targets_t;
+  localparam int unsigned LlrTargetsW = $bits(vol_llr_targets_t);
+
+  // Targets field of an exact RE
+  localparam int unsigned LlrExactW = SliceOrders * (MaxLayers * 2 * CW + 2 * ZW);
+  typedef struct packed {
+    logic [LlrTargetsW-LlrExactW-1:0] unused;
+    logic [SliceOrders-1:0][1:0][ZW-1:0] z0;
+    logic [SliceOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] c;
+  } vol_llr_exact_t;
+
+  // Targets field of a linear RE, with the a priori bytes for its costs
+  localparam int unsigned LlrLinearW = KinW + DataW + MaxLayers * (LinWeightW + 2 * ShatW);
+  typedef struct packed {
+    logic [LlrTargetsW-LlrLinearW-1:0] unused;
+    logic [KinW-1:0] k_in;
+    logic [MaxLayers*MaxBits-1:0][LlrW-1:0] prior;
+    logic [MaxLayers-1:0][LinWeightW-1:0] gamma;  // U12.12, by layer
+    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;  // by layer
+  } vol_llr_linear_t;
+
+  // RE as vol_llr holds it until its record is written
+  typedef struct packed {
+    vol_re_hdr_t re;
+    logic [MaxOrders-1:0][MaxLayers-1:0][LabelW-1:0] nearest;  // by ordering and depth
+    logic [MaxOrders-1:0][MetricW-1:0] quad;
+    vol_llr_targets_t c;
+  } vol_llr_re_t;
+
   // RE record after the cost stage, llr to sweep and trellis. Its tables are
-  // already in the store slot that SLOT names.
+  // already in the store slot that SLOT names. Z0 repeats the decision-feedback
+  // targets that an exact RE holds in C.
   typedef struct packed {
     vol_re_hdr_t re;
     logic [MaxLayers-1:0] erase;
     logic [TabSlotW-1:0] slot;
     logic [KoutW-1:0] k_out;
-    logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] c;  // by ordering and depth
+    vol_llr_targets_t c;  // by ordering and depth
     logic [SliceOrders-1:0][1:0][ZW-1:0] z0;
     logic [MaxOrders-1:0][MetricW-1:0] threshold;  // trellis purge threshold by ordering
-    logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
-    logic [MaxLayers-1:0][LinWeightW-1:0] gamma;
   } vol_re_cost_t;
 
   // Lane pass header, broadcast to every lane
