@@ -40,6 +40,7 @@ module vol_llr_out
   localparam int unsigned Slots = LaneReInFlight + 5;
   localparam int unsigned SlotW = $clog2(Slots + 1);
   localparam int unsigned PtrW = $clog2(Slots);
+  localparam int unsigned WordAddrW = $clog2(Slots * MaxLayers);
   localparam int unsigned MinDiffW = MetricW + 1;
   localparam int unsigned DeltaLowW = 11;
   localparam int unsigned PartW = MinDiffW + KoutW + 1;
@@ -442,37 +443,56 @@ module vol_llr_out
   end
 
   // ---------------------------------------------------------------------------
-  // Assemble the RE and queue it for packing
+  // Queue the layers by RE slot, and assemble each RE for packing
   // ---------------------------------------------------------------------------
 
-  logic [MaxLayers*MaxBits-1:0][LlrW-1:0] asm_q;
-  logic [MaxLayers*MaxBits-1:0][LlrW-1:0] asm_next;
+  // RE facts that the reads and the packer need
+  typedef struct packed {
+    logic [2:0] nt;
+    vol_mod_e modulation;
+    logic [5:0] count;
+    logic [4:0] offset;
+    logic first_chunk;
+    logic last_chunk;
+  } entry_t;
+
+  // Word of the layer store on its way to the assembly
+  typedef struct packed {
+    logic [LayerW-1:0] layer;
+    logic first;
+    logic last;
+    entry_t entry;
+  } word_t;
+
   logic [MaxLayers-1:0] asm_done_q;
   logic rec_push;
-  rec_t rec_in;
-  rec_t [Slots-1:0] rec_mem_q;
+  entry_t entry_in;
+  entry_t [Slots-1:0] entry_q;
   logic [PtrW-1:0] rec_write_q;
-  logic [PtrW-1:0] rec_read_q;
-  logic [SlotW-1:0] rec_count_q;
-
-  always_comb begin
-    int unsigned q;
-    q = int'(bits_per_sym(bit_info_q[4].modulation));
-    asm_next = asm_q;
-    for (int unsigned b = 0; b < MaxBits; b++) begin
-      if (b < q) begin
-        asm_next[int'(bit_info_q[4].layer)*q+b] = layer_bytes[b];
-      end
-    end
-  end
+  logic [SlotW-1:0] ready_count_q;
+  logic [1:0] held_count_q;
+  logic [PtrW-1:0] fetch_slot_q;
+  logic [LayerW-1:0] fetch_layer_q;
+  logic fetch_on_q;
+  logic fetch_start;
+  logic fetch;
+  logic fetch_last;
+  logic [LayerW-1:0] fetch_layer;
+  word_t fetch_word;
+  logic read_valid_q;
+  word_t read_q;
+  logic [MaxBits-1:0][LlrW-1:0] read_data;
+  logic word_valid_q;
+  word_t word_q;
+  logic [MaxBits-1:0][LlrW-1:0] word_data_q;
+  rec_t asm_q;
+  logic [MaxLayers*MaxBits-1:0][LlrW-1:0] asm_next;
+  logic asm_full_q;
+  logic move;
+  logic out_valid_q;
+  rec_t out_q;
 
   assign rec_push = bit_valid_q[4] && bit_info_q[4].re_last;
-
-  always_ff @(posedge clk_i) begin
-    if (bit_valid_q[4]) begin
-      asm_q <= rec_push ? '0 : asm_next;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -486,38 +506,128 @@ module vol_llr_out
   always_comb begin
     int unsigned count;
     count = int'(bit_info_q[4].nt) * int'(bits_per_sym(bit_info_q[4].modulation));
-    rec_in = '0;
-    rec_in.data = asm_next;
-    rec_in.count = 6'(count);
-    rec_in.offset = 5'(int'(bit_info_q[4].re_idx[4:0]) * count);
-    rec_in.first_chunk = bit_info_q[4].first_chunk;
-    rec_in.last_chunk = bit_info_q[4].last_chunk;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_write_q <= '0;
-      rec_read_q  <= '0;
-      rec_count_q <= '0;
-    end else begin
-      if (rec_push) begin
-        rec_write_q <= (32'(rec_write_q) == Slots - 1) ? '0 : rec_write_q + 1'b1;
-      end
-      if (rec_pop) begin
-        rec_read_q <= (32'(rec_read_q) == Slots - 1) ? '0 : rec_read_q + 1'b1;
-      end
-      rec_count_q <= rec_count_q + SlotW'(rec_push) - SlotW'(rec_pop);
-    end
+    entry_in.nt = bit_info_q[4].nt;
+    entry_in.modulation = bit_info_q[4].modulation;
+    entry_in.count = 6'(count);
+    entry_in.offset = 5'(int'(bit_info_q[4].re_idx[4:0]) * count);
+    entry_in.first_chunk = bit_info_q[4].first_chunk;
+    entry_in.last_chunk = bit_info_q[4].last_chunk;
   end
 
   always_ff @(posedge clk_i) begin
     if (rec_push) begin
-      rec_mem_q[rec_write_q] <= rec_in;
+      entry_q[rec_write_q] <= entry_in;
     end
   end
 
-  assign rec_valid_o = (rec_count_q != '0);
-  assign rec_o = rec_mem_q[rec_read_q];
+  // Read the layers of the oldest complete RE, one per cycle
+  // At most two REs are between their first read and the packer, one in the assembly and
+  // one in the output register, so that a word never reaches a full assembly.
+  assign fetch_start = (ready_count_q != '0) && !fetch_on_q && (held_count_q < 2'd2 || rec_pop);
+  assign fetch = fetch_start || fetch_on_q;
+  assign fetch_layer = fetch_on_q ? fetch_layer_q : '0;
+  assign fetch_last = fetch && (3'(fetch_layer) + 3'd1 >= entry_q[fetch_slot_q].nt);
+  assign fetch_word.layer = fetch_layer;
+  assign fetch_word.first = !fetch_on_q;
+  assign fetch_word.last = fetch_last;
+  assign fetch_word.entry = entry_q[fetch_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_write_q   <= '0;
+      ready_count_q <= '0;
+      held_count_q  <= '0;
+      fetch_slot_q  <= '0;
+      fetch_layer_q <= '0;
+      fetch_on_q    <= 1'b0;
+    end else begin
+      if (rec_push) begin
+        rec_write_q <= (32'(rec_write_q) == Slots - 1) ? '0 : rec_write_q + 1'b1;
+      end
+      ready_count_q <= ready_count_q + SlotW'(rec_push) - SlotW'(fetch_start);
+      held_count_q  <= held_count_q + 2'(fetch_start) - 2'(rec_pop);
+      if (fetch_last) begin
+        fetch_slot_q  <= (32'(fetch_slot_q) == Slots - 1) ? '0 : fetch_slot_q + 1'b1;
+        fetch_layer_q <= '0;
+        fetch_on_q    <= 1'b0;
+      end else if (fetch) begin
+        fetch_layer_q <= fetch_layer + 1'b1;
+        fetch_on_q    <= 1'b1;
+      end
+    end
+  end
+
+  // Hold each layer in the word of its RE slot, so that the store fills in RE order while
+  // the layers arrive in any order
+  vol_ram_1r1w #(
+      .Width(MaxBits * LlrW),
+      .Depth(Slots * MaxLayers)
+  ) u_layer_ram (
+      .clk_i  (clk_i),
+      .we_i   (bit_valid_q[4]),
+      .waddr_i(WordAddrW'({rec_write_q, bit_info_q[4].layer})),
+      .wdata_i(layer_bytes),
+      .re_i   (fetch),
+      .raddr_i(WordAddrW'({fetch_slot_q, fetch_layer})),
+      .rdata_o(read_data)
+  );
+
+  // Register the read word before any logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      word_valid_q <= 1'b0;
+      asm_full_q   <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      read_valid_q <= fetch;
+      word_valid_q <= read_valid_q;
+      asm_full_q   <= (asm_full_q && !move) || (word_valid_q && word_q.last);
+      out_valid_q  <= move || (out_valid_q && !rec_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_q <= fetch_word;
+    word_q <= read_q;
+    word_data_q <= read_data;
+  end
+
+  // Place the word at the bytes of its layer
+  always_comb begin
+    int unsigned q;
+    q = int'(bits_per_sym(word_q.entry.modulation));
+    asm_next = word_q.first ? '0 : asm_q.data;
+    for (int unsigned b = 0; b < MaxBits; b++) begin
+      if (b < q) begin
+        asm_next[int'(word_q.layer)*q+b] = word_data_q[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_q) begin
+      asm_q.data <= asm_next;
+    end
+    if (word_valid_q && word_q.last) begin
+      asm_q.count <= word_q.entry.count;
+      asm_q.offset <= word_q.entry.offset;
+      asm_q.first_chunk <= word_q.entry.first_chunk;
+      asm_q.last_chunk <= word_q.entry.last_chunk;
+    end
+  end
+
+  // Hand the RE to the packer
+  assign move = asm_full_q && (!out_valid_q || rec_pop);
+
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      out_q <= asm_q;
+    end
+  end
+
+  assign rec_valid_o = out_valid_q;
+  assign rec_o = out_q;
   assign rec_pop = rec_valid_o && rec_ready_i;
 
   // Report the erased layers of each RE
@@ -535,8 +645,19 @@ module vol_llr_out
   // Credit never overrun
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q) <= Slots)
   else $error("vol_llr_out: more REs than the credit allows");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> 32'(rec_count_q) < Slots)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> 32'(ready_count_q) < Slots)
   else $error("vol_llr_out: RE queue overflow");
+
+  // The assembly takes a word only while it is free, and the output holds until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_q |-> !asm_full_q || move)
+  else $error("vol_llr_out: word reached a full assembly");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) move |-> !word_valid_q || word_q.first)
+  else $error("vol_llr_out: RE handed on while its layers are still read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_o
+  ))
+  else $error("vol_llr_out: record changed before it was taken");
 
   // The a priori bytes of an RE are there when it starts
   assert property (@(posedge clk_i) disable iff (!rst_ni) opening |-> prior_valid_i)
