@@ -219,6 +219,12 @@ module vol_llr_lin
   logic [MaxBits-1:0] prior_negative_q;
   logic [1:0][MaxLevels-1:0][MetricW-1:0] prior_cost_q;
 
+  // Carry a copy of the modulation for these stages
+  // The copy halves the load of the modulation decode at stage 4. The attribute stops
+  // synthesis from joining it with the side pipeline.
+  (* keep *) vol_mod_e prior_mod_q;
+  (* keep *) vol_mod_e [1:0] prior_mod_late_q;
+
   // Stage 1: pick the bytes of the layer
   always_ff @(posedge clk_i) begin
     int unsigned q;
@@ -228,6 +234,7 @@ module vol_llr_lin
         prior_byte_q[b] <= (b < q) ? re_q.prior[int'(layer_q)*q+b] : '0;
       end
       prior_k_in_q <= re_q.k_in;
+      prior_mod_q  <= re_q.modulation;
     end
   end
 
@@ -237,8 +244,9 @@ module vol_llr_lin
     logic [PriorRawW-1:0] product;
     logic [PriorSumW-1:0] sum;
     int unsigned q;
-    prior_late_q   <= prior_byte_q;
+    prior_late_q <= prior_byte_q;
     prior_k_late_q <= prior_k_in_q;
+    prior_mod_late_q <= {prior_mod_late_q[0], prior_mod_q};
 
     // Stage 3: weigh each byte
     for (int unsigned b = 0; b < MaxBits; b++) begin
@@ -249,13 +257,12 @@ module vol_llr_lin
     end
 
     // Stage 4: add the disagreeing weights of every level
-    q = int'(bits_per_sym(side_q[2].modulation));
+    q = int'(bits_per_sym(prior_mod_late_q[1]));
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned j = 0; j < MaxLevels; j++) begin
         sum = '0;
         for (int unsigned m = 0; m < 4; m++) begin
-          if (2 * m < q &&
-              LevelBits[side_q[2].modulation][j][m] != prior_negative_q[2*m+axis]) begin
+          if (2 * m < q && LevelBits[prior_mod_late_q[1]][j][m] != prior_negative_q[2*m+axis]) begin
             sum = sum + PriorSumW'(prior_weight_q[2*m+axis]);
           end
         end
@@ -324,8 +331,16 @@ module vol_llr_lin
   logic signed [1:0][Amps-1:0][MultW-1:0] mult_q;
   logic [Amps-1:0][AmpLowW:0] amp_round_q;
   logic [Amps-1:0][AmpWeightW-AmpLowW-1:0] amp_high_q;
+  logic [MaxLevels-1:0][2:0] amp_index_q;
+  logic [MaxLevels-1:0] amp_negative_q;
 
   always_ff @(posedge clk_i) begin
+    // Decode the amplitude of every level here, so that the modulation does not fan out
+    // into every adder of stage 4
+    for (int unsigned j = 0; j < MaxLevels; j++) begin
+      amp_index_q[j] <= AmpIndex[side_q[1].modulation][j];
+      amp_negative_q[j] <= 32'(j) < 32'(levels_per_axis(side_q[1].modulation)) / 2;
+    end
     for (int unsigned axis = 0; axis < 2; axis++) begin
       // Concatenate the high and low quarters, because they never overlap
       const_q[axis] <= ConstW'({const_part_q[axis][1][1], const_part_q[axis][0][0]}) +
@@ -352,12 +367,12 @@ module vol_llr_lin
     logic [LevelSumW-1:0] round_term;
     logic [2:0] index;
     for (int unsigned j = 0; j < MaxLevels; j++) begin
-      index = AmpIndex[side_q[2].modulation][j];
+      index = amp_index_q[j];
       level_weight_q[j] <= amp_high_q[index];
       round_term = LevelSumW'(amp_round_q[index]) << (MetricShift - AmpLowW);
       for (int unsigned axis = 0; axis < 2; axis++) begin
         slope_term = mult_q[axis][index];
-        if (32'(j) < 32'(levels_per_axis(side_q[2].modulation)) / 2) begin
+        if (amp_negative_q[j]) begin
           sum = LevelSumW'(const_q[axis]) + (LevelSumW'(slope_term) <<< 11) + round_term;
         end else begin
           sum = LevelSumW'(const_q[axis]) - (LevelSumW'(slope_term) <<< 11) + round_term;
