@@ -108,10 +108,10 @@ The record follows the lines and names the same slot.
      - Bits
      - Contents
    * - ``vol_re_cost_t``
-     - 1,401
+     - 1,177
      - RE header, erase flags, store slot, ``K_out``, targets ``c`` of every
        ordering and depth, ``z0`` of the two exact orderings, purge thresholds
-       ``T_t``, linear estimate and weight
+       ``T_t``
    * - ``vol_tab_line_t``
      - 1,318
      - Store, slot and index, the costs of layer ``index``, and the factor
@@ -138,14 +138,12 @@ The record follows the lines and names the same slot.
      - 8
      - ``NT`` lines and two slice items
      - When the sweep takes the record into a lane slot
-   * - ``vol_llr_lin``
-     - 8
-     - ``NT`` lines
-     - When the last layer has read its costs
 
-Each store is used in ring order. The cost stage counts the slots in use of
-every store and takes an RE only when its store has a free slot, a record
-slot is free (six records) and the a priori store has room. Lines have no
+A linear RE writes no lines. Its record carries its a priori bytes instead
+(see Linear mode), and it is released in the cycle after its response is
+joined. Each store is used in ring order. The cost stage counts the slots in
+use of every store and takes an RE only when its store has a free slot, a
+record slot is free (six records) and the a priori store has room. Lines have no
 ready, because a free slot is their flow control. A record leaves the cost
 stage only after the cycle in which its last line or slice item was written,
 so the reader always finds the tables in place.
@@ -166,6 +164,15 @@ sweep reads the store slot of the waiting record one cycle before it takes
 it, and builds its lane slot from the store words and the record. When you
 add a table that the lanes read on every pass, give it a line and a store
 word rather than a field of the record.
+
+A record holds only what a later step reads. Exact mode reads the targets
+of orderings 0 and 1 and linear mode reads none, so ``vol_llr`` keeps the
+fields of these modes in the target bits that the mode leaves free, from the
+input registers on. An exact RE keeps its decision-feedback targets above the
+targets of orderings 0 and 1 (``vol_llr_exact_t``), and the ``z0`` field of
+the record is wired from those bits. A linear RE keeps its estimates, weights,
+a priori bytes and ``K_in`` there (``vol_llr_linear_t``), and
+``vol_llr_lin`` reads them from ``c``.
 
 Schedule
 --------
@@ -1463,6 +1470,15 @@ layer's bits on that axis follow LLR output with these per-PAM minima, since
 the terms of the other axis cancel in every difference. Erasure, clip
 scale-down, extrinsic output and saturation are those of the other modes.
 
+``vol_llr_lin`` forms ``prior[j]`` itself, by the rule of Cost tables, from
+the a priori bytes of the layer and ``K_in``, which the record carries. It
+picks the layer's bytes in stage 1, weighs them in stage 3 and adds the
+weights of every level in stage 4, beside the metric terms. A byte of zero
+has zero weight, so the sign bit of a byte alone decides whether its weight
+enters. Stage 3 also decodes the amplitude of every level, so that the
+modulation does not reach the adders of stage 4. Stages 2 to 4 load in every
+cycle, because their valid travels beside them.
+
 LLR output
 ----------
 
@@ -1488,6 +1504,76 @@ any order.
 A positive LLR favours 0. An RE yields ``NT q`` bytes, layer 0 first, each
 layer in bit order ``b0 .. b(q-1)``. The per-PAM minima give the same value as
 the minimum over every symbol whose bit ``b`` has the given value.
+
+Output queue
+~~~~~~~~~~~~
+
+The output stage writes the bytes of each layer, as the layer leaves the
+saturation, into the layer store (``u_layer_ram``, 64 bits per word) at the
+word of the RE's queue slot and the layer. The layers of an RE may arrive in
+any order. Once the last layer of an RE is written, its words are read one
+per cycle, layer 0 first, registered, and placed at byte ``l q`` of an
+assembly register. A complete RE moves to the output register that the packer
+reads. At most two REs are between their first read and the packer, one in
+the assembly and one in the output register, so a word never reaches a full
+assembly. An RE reaches the packer ``NT + 4`` cycles after its last layer
+leaves the saturation, where it took one cycle when the queue held whole REs
+in registers. The reads of the next RE overlap with the wait for the packer.
+
+The queue has ``LaneReInFlight + 5`` slots. The output stage grants an RE to
+the lanes only while the queue can take it and every RE already in the lanes,
+so the queue never overflows.
+
+Stores and wide controls
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Stores of ``vol_llr`` over 2,048 bits
+   :header-rows: 1
+   :widths: 24 14 38 24
+
+   * - Store
+     - Words x bits
+     - Ports and access
+     - Kind
+   * - Input registers (``in_q``)
+     - 2 x 1,175
+     - Written when ``vol_mf`` hands over an RE, read by the cost stage until
+       its response is joined
+     - Registers
+   * - Records (``u_cost.rec_q``, ``rec_thr_q``)
+     - 6 x 993, 6 x 80
+     - Written at the join and the thresholds after the last line, read by
+       the lanes or the linear unit in take order
+     - Registers
+   * - A priori FIFO (``g_prior_col[*].u_prior_ram``)
+     - 16 x 256, in two columns of 128
+     - One write at the join and one read of the head per RE, the head read
+       again in every cycle
+     - Registers (4,096 bits)
+   * - Layer store (``u_out.u_layer_ram``)
+     - 84 x 64
+     - One write per layer as it leaves the saturation, one read per layer
+       in RE order
+     - One ``fakeregfile_128x64``
+
+The a priori FIFO stays in registers at the wrapper's limit. A single-port
+macro cannot serve it, because a linear RE of one layer can open in every
+cycle after the lanes drain, and a register file with one read and one write
+port would take four 64-bit instances, each a quarter full. The records stay
+in registers because a record is written whole at the join and read whole
+when the lanes take it. A macro would have to be as wide as the record (four
+256-bit or sixteen 64-bit instances, each six rows deep).
+
+A control register that loads or selects more than about 1,500 register bits
+is copied, one copy per group of bits, and each copy carries a keep attribute
+so that synthesis does not merge the copies again. The copies are the tail
+pointer of the input registers (one per half of an entry), the pointers of
+the a priori FIFO (one per column), the modulation of the a priori stages of
+``vol_llr_lin``, and in the cost stage the join controls. The cost stage
+forms the join of the next cycle from its read pipeline and registers it as
+the select of a late join (three copies), the load of the hold registers
+(three) and weights (two), and the write of every record slot (two each).
+Assertions check that the copies equal the signals they stand for.
 
 Rules for corner cases
 ----------------------
@@ -1588,12 +1674,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +50
      - -353
    * - ``vol_llr``
-     - 290,227
-     - 51,135
-     - 14
-     - 41,758
-     - +11
-     - -289
+     - 261,862
+     - 44,864
+     - 1
+     - 37,307
+     - +15
+     - -270
    * - ``vol_sweep``
      - 479,399
      - 45,552
@@ -1609,11 +1695,14 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +15
      - -189
 
-The units add up to 426,791 registers. ``vol_mf`` and ``vol_chol`` were
-synthesized after their stores moved into RAM wrappers, the other units on the
-merged RTL just before, and ``vol_trellis`` and ``vol_llr`` before the
-depth-first step issue and the fixed job end reached them, which changed
-neither unit's storage. Before the per-RE records changed, the full design had
+The units add up to 420,520 registers. ``vol_mf`` and ``vol_chol`` were
+synthesized after their stores moved into RAM wrappers, ``vol_llr`` after its
+stores and wide controls were reorganized (see Stores and wide controls), the
+other units on the merged RTL just before, and ``vol_trellis`` before the
+depth-first step issue and the fixed job end reached it, which did not change
+its storage. Before its reorganization, ``vol_llr`` had 290,227 cells, 51,135
+registers, 14 ``fakeregfile_32x46`` macros and 41,758 um2, and its slacks were
++11 ps and -289 ps (``make synth-units``). Before the per-RE records changed, the full design had
 552,331 registers (``make synth``). With the new records, and before the
 factor ring's stores moved into RAM wrappers, it had 3,057,662 cells, 472,146
 registers and 313 macros, and met 3,125 ps by the layout estimate with 26 ps to
