@@ -87,14 +87,14 @@ Missed targets
    * - Target
      - Best figure
    * - Register budget of 350,000 at 256 lanes
-     - The units synthesized alone add up to about 426,000 registers: 178,741
-       in ``vol_trellis``, 51,135 in ``vol_llr``, 45,552 in ``vol_sweep``,
+     - The units synthesized alone add up to about 420,000 registers: 178,741
+       in ``vol_trellis``, 44,864 in ``vol_llr``, 45,552 in ``vol_sweep``,
        40,462 in ``vol_mf``, 34,977 in ``vol_chol``, 29,175 in
        ``vol_ingest``, 20,728 in ``vol_gram``, 11,232 in ``vol_dma`` and
        14,789 in ``vol_seq``, ``vol_mon``, ``vol_csr`` and ``vol_chbuf``
        (``make synth-units``, run on each unit after its last change of this
-       version except ``vol_trellis`` and ``vol_llr``, which were run before
-       the depth-first issue and the narrow records reached them). The per-RE records no longer carry
+       version except ``vol_trellis``, which was run before
+       the depth-first issue and the narrow records reached it). The per-RE records no longer carry
        group data and the stores of ``vol_dma``, ``vol_chol`` and ``vol_mf``
        sit in RAM wrappers, which took the sum down from about 552,000. The
        full design had 472,146 registers before the factor ring's stores
@@ -185,7 +185,7 @@ Weaknesses
        register a cycle ahead would take the select off the path), by 353 ps
        in ``vol_mf`` (the rounding stage of substitution), by 301 ps in
        ``vol_gram`` (the high partial products of the matched filter), by
-       289 ps in ``vol_llr`` (the line costs), by 231 ps in ``vol_sweep``
+       270 ps in ``vol_llr``, by 231 ps in ``vol_sweep``
        and by 189 ps in ``vol_trellis``. The full design, synthesized before
        the factor ring's stores moved, meets by the layout estimate with 26
        ps to spare, and with ideal clocks misses by 410 ps in the rounding
