@@ -659,66 +659,99 @@ Factor ring storage
 ~~~~~~~~~~~~~~~~~~~
 
 The factor ring of ``vol_chol`` has 13 context slots and visits one slot per
-cycle, so each slot comes round every 13 cycles. Per-slot state that is
-written once and read on a later visit is kept in register files with one
-read and one write port (``vol_ram_1r1w``), with the slot as the address.
-Every read is issued in the cycle before the cycle that uses it, so the
-pipeline timing and the results are those of a register array. The output
-queue of ``vol_chol`` keeps the channel and the factors of its six entries
-in the same way.
+cycle, so each slot comes round every 13 cycles. A step is issued when its
+slot is visited. Its row leaves the pipeline at stage 8 and its Schur update
+at stage 11, two cycles before the slot comes round again.
 
-.. list-table:: RAMs of the factor ring and the output queue
+The context of the slot that is visited next is copied into registers one
+cycle ahead: its busy flag, step, step count, sequence number, layer count,
+loading and Gram matrix. The issue therefore starts from registers, and the
+select among the 13 slots is not on the path from the ring pointer to stage 1.
+Only the slot under the pointer is written in any cycle, so the copy is always
+current, and an assertion in ``vol_chol_ring`` checks it.
+
+The first step of an ordering permutes the Gram matrix of the slot. Every
+later step reads and updates only the top-left 3x3 block of the working
+matrix (three diagonal and three off-diagonal entries, 315 bits). The block
+as issued waits in ``u_work_ram`` for the subtraction at stage 11, and the
+updated block goes through two register stages straight back to the issue,
+where it arrives exactly when the slot comes round. The updated matrix is
+therefore never stored in a RAM.
+
+The channel and the rows of the factors are kept per estimate rather than per
+slot, from the estimate's entry into the ring until its write to
+``vol_chbuf``. Their RAMs are addressed by the estimate's place in entry
+order. The ring and the output queue hold at most 19 estimates, so 32 places
+never wrap onto one in use. Each depth has one row RAM, in which the four
+orderings of an estimate lie at four consecutive addresses, and a row is
+written once, in the cycle after the step computes it.
+
+When an estimate is at the head of the output queue, its rows are read into
+the head registers one ordering per cycle, ``NT`` cycles in all. A row that an
+ordering shares with the ordering before it (depths 1 and 2 of orderings 1
+and 3 at ``NT = 4``, depth 1 of ordering 1 at ``NT = 3``) is taken from that
+ordering's head registers, and a row that the estimate never computes is sent
+as zero. The channel RAM is read for the next head in every cycle, and its
+output goes straight to the write port of ``vol_chbuf``. The head is complete
+``NT + 1`` cycles after the write of the entry before it, which is less than
+the prep period of 4 cycles at ``NT`` of 1 and 2 and of 12 cycles at ``NT`` of
+3 and 4. In normal operation the head is complete long before the gain
+pipeline finishes 12 cycles after retirement, so the output timing is that of
+an entry read in one cycle.
+
+.. list-table:: Stores of ``vol_chol`` over 2,048 bits
    :header-rows: 1
-   :widths: 24 12 32 32
+   :widths: 20 12 22 22 24
 
-   * - RAM
-     - Word (bits)
+   * - Store
+     - Words x bits
      - Written
      - Read
+     - Kept in
+   * - ``u_ring.u_work_ram``
+     - 16 x 315
+     - at issue, with the block as issued
+     - at stage 9 of the step
+     - 7 ``fakeregfile_32x46``, 16 of 32 rows
    * - ``u_hs_ram``
-     - 672
+     - 32 x 672
+     - when the estimate enters the ring
+     - for the next head, every cycle
+     - 15 ``fakeregfile_32x46``, 32 rows
+   * - ``g_row[r].u_row_ram``
+     - 128 x (47 + 48 r)
+     - at the row's step, one row per cycle
+     - one ordering per cycle into the head registers
+     - 1, 2, 3 and 3 ``fakeregfile_128x64`` for ``r`` of 0 to 3, 128 rows
+   * - ``u_ring.gram_q``
+     - 13 x 544
      - when the estimate enters the slot
-     - before each visit, used at retirement
-   * - ``u_work_in_ram``
-     - 560
-     - at each step, with the working matrix as issued
-     - at stage 9 of the step, then held in registers for the subtraction
-   * - ``u_work_out_ram``
-     - 560
-     - at stage 11, with the matrix after the Schur update
-     - before the next visit of the slot
-   * - ``g_fac_ram[t].u_fac_ram``
-     - 476
-     - at stage 8, with the whole ordering ``t`` including the new row
-     - before each visit, used at retirement
-   * - ``u_out_ram`` (6 words)
-     - 2,576
-     - at retirement
-     - for the head entry, from the cycle after its write
+     - into the copy of the next slot
+     - registers
+   * - ``u_ring.dsave_q``
+     - 13 x 204
+     - at the rows of depths 1 and 2 of orderings 0 to 2
+     - by the depth-2 pivots and at retirement
+     - registers
 
-The working matrix is kept twice because the issue and the write-back each
-need a read port in the same cycle.
+The block RAM spans the 16 values of a slot index, which maps it to macros;
+with 13 words it would stay in 4,095 bits of flip-flops. The Gram slots stay
+in registers, because a RAM of 13 words of 544 bits would take 12 macros. The
+saved ``l_21`` and inverse pivot of depth 2 of orderings 0 and 1 (1,846 bits),
+which the gain reads at retirement, are registers as well.
 
-The ordering that a slot is building is staged in registers (476 bits per
-slot), and the staged ordering is written to its RAM with every row. The top
-row of an ordering is computed first and starts from zero. A flag per slot
-and ordering marks the orderings written since the estimate entered, and an
-ordering without its flag retires as zero. The depth-2 pivot takes ``l_21``
-from the staged ordering.
-
-The Gram matrix of each slot stays in registers (7,280 bits). The permutation
-into an ordering negates imaginary parts, and a negation must not follow a
-macro output in the same cycle. Storing the negated parts beside the matrix
-avoids this, but that version failed ``make t-tb_chol-verilator`` while it
-passed ``make t-tb_chol-sim``, and the cause has not been found. The saved
-pivots (2,652 bits) are below the size at which the wrapper uses macros, so
-they stay in registers as well.
+Reading a whole entry from the RAMs in one cycle would take 2,292 bits at once,
+36 columns of 64 bits. Reading one ordering per cycle needs 9, which is why
+the head is assembled in registers (1,904 bits).
 
 In the macro build, a read of the word being written in the same cycle
-returns undefined data. The ring therefore never reads a slot in the cycle
-that slot is written, and the assertions in ``vol_chol_ring`` and
-``vol_chol`` check this rule. They also check that every word in use was
-read in the cycle before.
+returns undefined data, and no logic may follow a RAM read in the same cycle.
+The block RAM is never read at the slot being issued, and the rows of an
+estimate are all written before it retires, so the head never reads a place
+being written. The assertions in ``vol_chol_ring`` and ``vol_chol`` check
+both rules. The block goes from its RAM into ``work_head_q``, the rows into
+the head registers, and the channel to ``vol_chbuf``, each without logic in
+between.
 
 Job end
 ~~~~~~~
@@ -1567,12 +1600,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +5
      - -301
    * - ``vol_chol``
-     - 165,396
-     - 34,977
-     - 148
-     - 36,556
-     - +10
-     - -1,164
+     - 147,809
+     - 30,921
+     - 31
+     - 26,135
+     - +6
+     - -303
    * - ``vol_chbuf``
      - 10,687
      - 1,354
@@ -1619,10 +1652,14 @@ factor ring's stores moved into RAM wrappers, it had 3,057,662 cells, 472,146
 registers and 313 macros, and met 3,125 ps by the layout estimate with 26 ps to
 spare and missed by 410 ps with ideal clocks (``make synth``).
 
-The latest path of ``vol_chol`` runs from the ring pointer through the Gram
-slot select and the permutation to ``s1_col_q``, by both figures. With ideal
-clocks the unbuffered fan-out of the pointer dominates it. In ``vol_trellis``
-the registers divide as follows.
+The issue of the factor ring starts from the registered copy of the next
+slot, so the select of the Gram slots is no longer on a path from the ring
+pointer. The latest paths of ``vol_chol`` are now in the layer pivots of
+``vol_chol_post``, by the layout estimate from ``cqinv_q`` to ``piv_prod_q``
+and with ideal clocks from ``kf2_q`` to ``f_q``. Its 31 macros are 22
+``fakeregfile_32x46`` (the block RAM of the ring and the channel RAM) and 9
+``fakeregfile_128x64`` (the row RAMs), and no net of the unit is wider than
+1,255 pins. In ``vol_trellis`` the registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1

@@ -31,6 +31,9 @@ module vol_chol
   localparam int unsigned OutPtrW = $clog2(OutDepth);
   localparam int unsigned RingSlots = 13;
   localparam int unsigned RingSlotW = $clog2(RingSlots);
+  localparam int unsigned EntryW = RingSlotW + 1;
+  localparam int unsigned Entries = 2 ** EntryW;
+  localparam int unsigned RowMaxW = LW * (1 + 2 * (MaxLayers - 1)) + IsqW + IsqExpW;
 
   // Context fields that ride through the ring untouched
   typedef struct packed {
@@ -172,9 +175,19 @@ module vol_chol
   logic ret_half;
   logic [EstIdxW-1:0] ret_est;
   logic ret_last;
-  logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] ret_hs;
-  vol_factor_t [MaxOrders-1:0] ret_fac;
   logic [RingSlotW-1:0] ret_slot;
+  logic [1:0][1:0][LW-1:0] ret_l21;
+  logic [1:0][IsqW-1:0] ret_im2;
+  logic [1:0][IsqExpW-1:0] ret_ie2;
+  logic [EntryW-1:0] in_seq;
+  logic row_valid;
+  logic [EntryW-1:0] row_seq;
+  logic [LayerW-1:0] row_t;
+  logic [LayerW-1:0] row_r;
+  logic [LW-1:0] row_diag;
+  logic [2:0][1:0][LW-1:0] row_off;
+  logic [IsqW-1:0] row_im;
+  logic [IsqExpW-1:0] row_ie;
   logic [2:0][GW-1:0] ret_d1;
   logic [1:0][GW-1:0] ret_d2;
   logic [2:0] ret_nt;
@@ -213,14 +226,24 @@ module vol_chol
       .in_mode_i   (cur_q.job.mode),
       .in_load_i   (cur_load_q),
       .in_meta_i   (in_meta),
+      .in_seq_o    (in_seq),
+      .row_valid_o (row_valid),
+      .row_seq_o   (row_seq),
+      .row_t_o     (row_t),
+      .row_r_o     (row_r),
+      .row_diag_o  (row_diag),
+      .row_off_o   (row_off),
+      .row_im_o    (row_im),
+      .row_ie_o    (row_ie),
       .ret_credit_i(ret_credit),
       .ret_valid_o (ret_valid),
       .ret_half_o  (ret_half),
       .ret_est_o   (ret_est),
       .ret_last_o  (ret_last),
-      .ret_hs_o    (ret_hs),
-      .ret_fac_o   (ret_fac),
       .ret_slot_o  (ret_slot),
+      .ret_l21_o   (ret_l21),
+      .ret_im2_o   (ret_im2),
+      .ret_ie2_o   (ret_ie2),
       .ret_d1_o    (ret_d1),
       .ret_d2_o    (ret_d2),
       .ret_nt_o    (ret_nt),
@@ -251,9 +274,6 @@ module vol_chol
   logic [2:0] post_count;
   logic [PivotW-1:0] post_min;
   logic [OutPtrW-1:0] post_tag;
-  logic [1:0][1:0][LW-1:0] ret_l21;
-  logic [1:0][IsqW-1:0] ret_im2;
-  logic [1:0][IsqExpW-1:0] ret_ie2;
 
   // Depth-2 pivots wait per ring slot until the estimate retires
   typedef struct packed {
@@ -289,14 +309,6 @@ module vol_chol
           deep_pending_q[slot] <= 1'b0;
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < 2; t++) begin
-      ret_l21[t] = ret_fac[t].l_off[0];
-      ret_im2[t] = ret_fac[t].inv_m[1];
-      ret_ie2[t] = ret_fac[t].inv_e[1];
     end
   end
 
@@ -342,6 +354,119 @@ module vol_chol
   );
 
   // ---------------------------------------------------------------------------
+  // Entry store
+  // ---------------------------------------------------------------------------
+
+  // The channel and the factor rows are kept per estimate, at the estimate's
+  // place in entry order, from its entry into the ring until its write. The
+  // ring and the output queue hold at most 19 estimates, so 32 places never
+  // wrap onto one in use.
+  typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_t;
+
+  logic [EntryW-1:0] head_seq_q;
+  logic [EntryW-1:0] head_next;
+  logic [OutPtrW-1:0] out_rd_next;
+  logic out_re;
+  logic out_read_q;
+  logic wr_fire;
+  hs_t head_hs;
+  logic [RowMaxW-1:0] row_word;
+
+  assign wr_fire = wr_valid_o && wr_ready_i;
+  assign head_next = head_seq_q + EntryW'(wr_fire);
+  assign out_rd_next = !wr_fire ? out_rd_q : (out_rd_q == OutPtrW'(OutDepth - 1)) ? '0 :
+      out_rd_q + 1'b1;
+  assign row_word = {row_off, row_diag, row_im, row_ie};
+
+  // Read the channel of the next head every cycle once it has retired
+  assign out_re = (out_alloc_q - (OutPtrW + 1)'(wr_fire)) != '0;
+
+  vol_ram_1r1w #(
+      .Width($bits(hs_t)),
+      .Depth(Entries)
+  ) u_hs_ram (
+      .clk_i  (clk_i),
+      .we_i   (gram_fire),
+      .waddr_i(in_seq),
+      .wdata_i(gram_i.hs),
+      .re_i   (out_re),
+      .raddr_i(head_next),
+      .rdata_o(head_hs)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_read_q <= 1'b0;
+    end else begin
+      out_read_q <= out_re;
+    end
+  end
+
+  // One RAM per depth holds the row of every ordering, the orderings of an
+  // estimate at consecutive places. The head reads one ordering per cycle
+  // into registers, NT cycles in all, so that a whole entry is never read
+  // from the RAMs in one cycle.
+  logic [MaxLayers-1:0][RowMaxW-1:0] row_rdata;
+  logic [MaxOrders-1:0][MaxLayers-1:0][RowMaxW-1:0] head_row_q;
+  logic [2:0] out_nt_q[OutDepth];
+  logic [2:0] next_nt;
+  logic [2:0] head_nt;
+  logic [2:0] fill_t;
+  logic [2:0] fill_t_q;
+  logic fill_re;
+  logic fill_cap_q;
+  logic [LayerW-1:0] fill_cap_t_q;
+  logic [2:0] fill_cnt_q;
+
+  assign next_nt = out_nt_q[out_rd_next];
+  assign head_nt = out_nt_q[out_rd_q];
+  assign fill_t  = wr_fire ? '0 : fill_t_q;
+  assign fill_re = out_re && (fill_t < next_nt);
+
+  for (genvar r = 0; r < MaxLayers; r++) begin : g_row
+    localparam int unsigned Width = LW * (1 + 2 * r) + IsqW + IsqExpW;
+
+    logic [Width-1:0] rdata;
+
+    vol_ram_1r1w #(
+        .Width(Width),
+        .Depth(Entries * MaxOrders)
+    ) u_row_ram (
+        .clk_i  (clk_i),
+        .we_i   (row_valid && (row_r == LayerW'(r))),
+        .waddr_i({row_seq, row_t}),
+        .wdata_i(Width'(row_word)),
+        .re_i   (fill_re),
+        .raddr_i({head_next, fill_t[LayerW-1:0]}),
+        .rdata_o(rdata)
+    );
+
+    assign row_rdata[r] = RowMaxW'(rdata);
+  end
+
+  // Count the orderings read and taken for the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_t_q   <= '0;
+      fill_cap_q <= 1'b0;
+      fill_cnt_q <= '0;
+    end else begin
+      fill_t_q   <= fill_t + 3'(fill_re);
+      fill_cap_q <= fill_re;
+      fill_cnt_q <= (wr_fire ? '0 : fill_cnt_q) + 3'(fill_cap_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_cap_t_q <= fill_t[LayerW-1:0];
+    for (int t = 0; t < MaxOrders; t++) begin
+      if (fill_cap_q && fill_cap_t_q == LayerW'(t)) begin
+        head_row_q[t] <= row_rdata;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
 
@@ -359,23 +484,24 @@ module vol_chol
   logic [MaxLayers-1:0] out_erase_q[OutDepth];
   logic [2:0] out_count_q[OutDepth];
   logic [PivotW-1:0] out_min_q[OutDepth];
-  logic wr_fire;
 
-  // Channel and factors of an entry, kept in a RAM
-  typedef struct packed {
-    logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs;
-    vol_factor_t [MaxOrders-1:0] fac;
-  } out_word_t;
+  // Rows that an ordering computes itself, and rows it shares with the
+  // ordering before it
+  function automatic logic row_own(logic [2:0] nt, int t, int r);
+    unique case (nt)
+      3'd2: return t < 2 && r < 2;
+      3'd3: return r < 3 && (t != 1 || r > 0) && t < 3;
+      3'd4: return t % 2 == 0 || r > 1;
+      default: return t == 0 && r == 0;
+    endcase
+  endfunction
 
-  logic [OutPtrW-1:0] out_rd_next;
-  logic out_re;
-  logic out_read_q;
-  out_word_t out_wdata;
-  out_word_t out_rdata;
+  function automatic logic row_shared(logic [2:0] nt, int t, int r);
+    return (nt == 3'd3 && t == 1 && r == 0) || (nt == 3'd4 && t % 2 == 1 && r < 2);
+  endfunction
 
   // Count retirements in flight, so that the ring only retires into a free entry
   assign ret_credit = (out_alloc_q + (OutPtrW + 1)'(ret_valid)) < (OutPtrW + 1)'(OutDepth);
-  assign wr_fire = wr_valid_o && wr_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,6 +509,7 @@ module vol_chol
       out_rd_q <= '0;
       out_alloc_q <= '0;
       out_done_q <= '0;
+      head_seq_q <= '0;
     end else begin
       if (ret_valid) begin
         out_wr_q <= (out_wr_q == OutPtrW'(OutDepth - 1)) ? '0 : out_wr_q + 1'b1;
@@ -390,6 +517,7 @@ module vol_chol
       if (wr_fire) begin
         out_rd_q <= (out_rd_q == OutPtrW'(OutDepth - 1)) ? '0 : out_rd_q + 1'b1;
         out_done_q[out_rd_q] <= 1'b0;
+        head_seq_q <= head_seq_q + 1'b1;
       end
       if (post_valid) begin
         out_done_q[post_tag] <= 1'b1;
@@ -398,7 +526,7 @@ module vol_chol
     end
   end
 
-  // Store the factors at retirement
+  // Store the fields of the retiring estimate and its results
   always_ff @(posedge clk_i) begin
     if (ret_valid) begin
       out_half_q[out_wr_q] <= ret_half;
@@ -406,6 +534,7 @@ module vol_chol
       out_last_q[out_wr_q] <= ret_last;
       out_poisoned_q[out_wr_q] <= ret_meta.poisoned;
       out_jseq_q[out_wr_q] <= ret_meta.jseq;
+      out_nt_q[out_wr_q] <= ret_nt;
     end
     if (post_valid) begin
       out_kappa_q[post_tag] <= post_kappa;
@@ -419,48 +548,34 @@ module vol_chol
     end
   end
 
-  // Read the next head every cycle once it was written in an earlier cycle.
-  // An entry written in this cycle is read in the next one instead, because
-  // the macros leave a read of the word being written undefined.
-  assign out_rd_next = !wr_fire ? out_rd_q : (out_rd_q == OutPtrW'(OutDepth - 1)) ? '0 :
-      out_rd_q + 1'b1;
-  assign out_re = (out_alloc_q - (OutPtrW + 1)'(wr_fire)) != '0;
-  assign out_wdata.hs = ret_hs;
-  assign out_wdata.fac = ret_fac;
-
-  vol_ram_1r1w #(
-      .Width($bits(out_word_t)),
-      .Depth(OutDepth)
-  ) u_out_ram (
-      .clk_i  (clk_i),
-      .we_i   (ret_valid),
-      .waddr_i(out_wr_q),
-      .wdata_i(out_wdata),
-      .re_i   (out_re),
-      .raddr_i(out_rd_next),
-      .rdata_o(out_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_read_q <= 1'b0;
-    end else begin
-      out_read_q <= out_re;
-    end
-  end
-
   // Assemble the head entry
-  assign wr_valid_o = out_done_q[out_rd_q];
+  assign wr_valid_o = out_done_q[out_rd_q] && (fill_cnt_q == head_nt);
 
   always_comb begin
     wr_o.half = out_half_q[out_rd_q];
     wr_o.est = out_est_q[out_rd_q];
     wr_o.last = out_last_q[out_rd_q];
-    wr_o.entry.hs = out_rdata.hs;
-    wr_o.entry.fac = out_rdata.fac;
+    wr_o.entry.hs = head_hs;
+    wr_o.entry.fac = '0;
     for (int t = 0; t < MaxOrders; t++) begin
-      wr_o.entry.fac[t].winv_m = '0;
-      wr_o.entry.fac[t].winv_e = '0;
+      for (int r = 0; r < MaxLayers; r++) begin
+        logic [RowMaxW-1:0] row;
+        row = '0;
+        if (row_own(head_nt, t, r)) begin
+          row = head_row_q[t][r];
+        end else if (row_shared(head_nt, t, r)) begin
+          row = head_row_q[t-1][r];
+        end
+        wr_o.entry.fac[t].inv_e[r]  = row[IsqExpW-1:0];
+        wr_o.entry.fac[t].inv_m[r]  = row[IsqExpW+:IsqW];
+        wr_o.entry.fac[t].l_diag[r] = row[IsqExpW+IsqW+:LW];
+        for (int col = 0; col < r; col++) begin
+          for (int part = 0; part < 2; part++) begin
+            wr_o.entry.fac[t].l_off[(r*(r-1))/2+col][part] =
+                row[IsqExpW+IsqW+LW+(2*col+part)*LW+:LW];
+          end
+        end
+      end
     end
     for (int t = 0; t < 2; t++) begin
       wr_o.entry.fac[t].kappa  = out_kappa_q[out_rd_q][t];
@@ -509,8 +624,19 @@ module vol_chol
   // The head was read after its write
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> out_read_q)
   else $error("vol_chol: head entry not read");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_re && ret_valid |-> out_wr_q != out_rd_next)
-  else $error("vol_chol: output read of the word being written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_re && row_valid |-> row_seq != head_next)
+  else $error("vol_chol: row write at the place being read");
+
+  // The head takes no row after it is complete
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |-> !fill_cap_q)
+  else $error("vol_chol: row taken for a head being written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_re && gram_fire |-> in_seq != head_next)
+  else $error("vol_chol: channel write at the place being read");
+
+  // Estimates in flight never wrap the entry store
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (in_seq - head_seq_q) <= EntryW'(RingSlots + OutDepth))
+  else $error("vol_chol: entry store overrun");
 
   // Results come back in the order of retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid |-> !out_done_q[post_tag])

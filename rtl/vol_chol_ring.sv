@@ -11,7 +11,8 @@ module vol_chol_ring
     // One slot longer than the loop, and odd so that estimates arriving every
     // 4 or 12 cycles land on distinct slots
     parameter int unsigned Slots = 13,
-    localparam int unsigned SlotW = $clog2(Slots)
+    localparam int unsigned SlotW = $clog2(Slots),
+    localparam int unsigned SeqW = SlotW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,14 +26,24 @@ module vol_chol_ring
     input vol_mode_e in_mode_i,
     input logic [GW-1:0] in_load_i,
     input meta_t in_meta_i,
+    output logic [SeqW-1:0] in_seq_o,
+    output logic row_valid_o,
+    output logic [SeqW-1:0] row_seq_o,
+    output logic [LayerW-1:0] row_t_o,
+    output logic [LayerW-1:0] row_r_o,
+    output logic [LW-1:0] row_diag_o,
+    output logic [2:0][1:0][LW-1:0] row_off_o,
+    output logic [IsqW-1:0] row_im_o,
+    output logic [IsqExpW-1:0] row_ie_o,
     input logic ret_credit_i,
     output logic ret_valid_o,
     output logic ret_half_o,
     output logic [EstIdxW-1:0] ret_est_o,
     output logic ret_last_o,
-    output logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] ret_hs_o,
-    output vol_factor_t [MaxOrders-1:0] ret_fac_o,
     output logic [SlotW-1:0] ret_slot_o,
+    output logic [1:0][1:0][LW-1:0] ret_l21_o,
+    output logic [1:0][IsqW-1:0] ret_im2_o,
+    output logic [1:0][IsqExpW-1:0] ret_ie2_o,
     output logic [2:0][GW-1:0] ret_d1_o,
     output logic [1:0][GW-1:0] ret_d2_o,
     output logic [2:0] ret_nt_o,
@@ -47,7 +58,6 @@ module vol_chol_ring
 );
 
   localparam int unsigned StepW = 4;
-  localparam int unsigned SeqW = SlotW + 1;
   localparam int unsigned MatW = GW + 1;
   localparam int unsigned HalfW = 17;
   localparam int unsigned FullW = MatW + IsqW + 1;
@@ -66,6 +76,12 @@ module vol_chol_ring
     logic signed [NumOff-1:0][1:0][MatW-1:0] off;
   } mat_t;
 
+  // Gram matrix as it arrives, upper triangle (g01 g02 g03 g12 g13 g23)
+  typedef struct packed {
+    logic [MaxLayers-1:0][GW-1:0]   diag;
+    logic [NumOff-1:0][1:0][GW-1:0] off;
+  } gram_t;
+
   typedef struct packed {
     logic [LayerW-1:0] t;
     logic [LayerW-1:0] row;
@@ -80,13 +96,12 @@ module vol_chol_ring
     logic signed [NumCol-1:0][1:0][MatW-1:0] col;
   } isq_tag_t;
 
-  // Fields of a factor that the ring computes
+  // Top-left 3x3 block of the working matrix, the part that a step after the
+  // first of an ordering reads or updates
   typedef struct packed {
-    logic [MaxLayers-1:0][LW-1:0] l_diag;
-    logic [NumOff-1:0][1:0][LW-1:0] l_off;
-    logic [MaxLayers-1:0][IsqW-1:0] inv_m;
-    logic [MaxLayers-1:0][IsqExpW-1:0] inv_e;
-  } fac_rows_t;
+    logic signed [NumCol-1:0][MatW-1:0]      diag;
+    logic signed [NumCol-1:0][1:0][MatW-1:0] off;
+  } block_t;
 
   // ---------------------------------------------------------------------------
   // Orderings and step lists
@@ -205,15 +220,14 @@ module vol_chol_ring
     return work;
   endfunction
 
-  function automatic mat_t widen(logic [MaxLayers-1:0][GW-1:0] diag,
-                                 logic [NumOff-1:0][1:0][GW-1:0] off);
+  function automatic mat_t widen(gram_t gram);
     mat_t wide;
     for (int k = 0; k < MaxLayers; k++) begin
-      wide.diag[k] = MatW'($signed(diag[k]));
+      wide.diag[k] = MatW'($signed(gram.diag[k]));
     end
     for (int index = 0; index < NumOff; index++) begin
       for (int part = 0; part < 2; part++) begin
-        wide.off[index][part] = MatW'($signed(off[index][part]));
+        wide.off[index][part] = MatW'($signed(gram.off[index][part]));
       end
     end
     return wide;
@@ -236,11 +250,11 @@ module vol_chol_ring
   logic [Slots-1:0][EstIdxW-1:0] est_q;
   logic [Slots-1:0] last_q;
   meta_t [Slots-1:0] meta_q;
-  mat_t [Slots-1:0] gram_q;
-  mat_t work_cur;
-  fac_rows_t [Slots-1:0] stage_q;
-  logic [Slots-1:0][MaxOrders-1:0] fac_written_q;
+  gram_t [Slots-1:0] gram_q;
   logic [Slots-1:0][2:0][1:0][GW-1:0] dsave_q;
+  logic [Slots-1:0][1:0][1:0][LW-1:0] l21_q;
+  logic [Slots-1:0][1:0][IsqW-1:0] im2_q;
+  logic [Slots-1:0][1:0][IsqExpW-1:0] ie2_q;
 
   // Read the slots through views padded to the range of a slot index. Slot
   // indices stay below Slots, so the zero padding is never read.
@@ -255,10 +269,11 @@ module vol_chol_ring
   logic [SlotRange-1:0][EstIdxW-1:0] est_rd;
   logic [SlotRange-1:0] last_rd;
   meta_t [SlotRange-1:0] meta_rd;
-  mat_t [SlotRange-1:0] gram_rd;
-  fac_rows_t [SlotRange-1:0] stage_rd;
-  logic [SlotRange-1:0][MaxOrders-1:0] fac_written_rd;
+  gram_t [SlotRange-1:0] gram_rd;
   logic [SlotRange-1:0][3:0][1:0][GW-1:0] dsave_rd;
+  logic [SlotRange-1:0][1:0][1:0][LW-1:0] l21_rd;
+  logic [SlotRange-1:0][1:0][IsqW-1:0] im2_rd;
+  logic [SlotRange-1:0][1:0][IsqExpW-1:0] ie2_rd;
 
   assign busy_rd = $bits(busy_rd)'(busy_q);
   assign step_rd = $bits(step_rd)'(step_q);
@@ -272,8 +287,9 @@ module vol_chol_ring
   assign last_rd = $bits(last_rd)'(last_q);
   assign meta_rd = $bits(meta_rd)'(meta_q);
   assign gram_rd = $bits(gram_rd)'(gram_q);
-  assign stage_rd = $bits(stage_rd)'(stage_q);
-  assign fac_written_rd = $bits(fac_written_rd)'(fac_written_q);
+  assign l21_rd = $bits(l21_rd)'(l21_q);
+  assign im2_rd = $bits(im2_rd)'(im2_q);
+  assign ie2_rd = $bits(ie2_rd)'(ie2_q);
 
   // Pad the saved d values to four orderings as well
   always_comb begin
@@ -285,24 +301,45 @@ module vol_chol_ring
 
   logic [SlotW-1:0] ptr_q;
   logic [SlotW-1:0] ptr_next;
+  logic [SlotW-1:0] ptr_ahead;
   logic [ SeqW-1:0] enter_seq_q;
   logic [ SeqW-1:0] retire_seq_q;
 
-  assign ptr_next = (ptr_q == SlotW'(Slots - 1)) ? '0 : ptr_q + 1'b1;
+  assign ptr_next  = (ptr_q == SlotW'(Slots - 1)) ? '0 : ptr_q + 1'b1;
+  assign ptr_ahead = (ptr_next == SlotW'(Slots - 1)) ? '0 : ptr_next + 1'b1;
+  assign in_seq_o  = enter_seq_q;
 
   // ---------------------------------------------------------------------------
-  // Slot RAMs
+  // Next slot
   // ---------------------------------------------------------------------------
 
-  // Every slot RAM reads the slot of the next cycle, so that a read never
-  // meets the load or a write-back of the same slot
-  typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_word_t;
+  // Read the context of the slot visited next into registers, so that the
+  // issue starts from registers and never selects among the slots. Only the
+  // slot under the pointer is written, so the copy stays current.
+  logic nxt_busy_q;
+  logic [StepW-1:0] nxt_step_q;
+  logic [StepW-1:0] nxt_nsteps_q;
+  logic [SeqW-1:0] nxt_seq_q;
+  logic [2:0] nxt_nt_q;
+  logic [GW-1:0] nxt_load_q;
+  gram_t nxt_gram_q;
 
-  logic slot_re;
-  logic slot_read_q;
-  hs_word_t hs_rdata;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nxt_busy_q <= 1'b0;
+    end else begin
+      nxt_busy_q <= busy_rd[ptr_next];
+    end
+  end
 
-  assign slot_re = busy_rd[ptr_next];
+  always_ff @(posedge clk_i) begin
+    nxt_step_q   <= step_rd[ptr_next];
+    nxt_nsteps_q <= nsteps_rd[ptr_next];
+    nxt_seq_q    <= seq_rd[ptr_next];
+    nxt_nt_q     <= nt_rd[ptr_next];
+    nxt_load_q   <= load_rd[ptr_next];
+    nxt_gram_q   <= gram_rd[ptr_next];
+  end
 
   // ---------------------------------------------------------------------------
   // Issue stage
@@ -316,45 +353,41 @@ module vol_chol_ring
   logic [2:0] step_nt;
   logic [StepW-1:0] step_index;
   step_t info;
-  mat_t gram_src;
+  gram_t gram_in;
+  gram_t gram_src;
   mat_t work_src;
+  block_t work_back;
+  block_t work_issued;
   logic [GW-1:0] step_load;
 
-  assign cur_busy = busy_rd[ptr_q];
-  assign cur_done = cur_busy && (step_rd[ptr_q] == nsteps_rd[ptr_q]);
-  assign retire = cur_done && (seq_rd[ptr_q] == retire_seq_q) && ret_credit_i;
+  assign cur_busy = nxt_busy_q;
+  assign cur_done = cur_busy && (nxt_step_q == nxt_nsteps_q);
+  assign retire = cur_done && (nxt_seq_q == retire_seq_q) && ret_credit_i;
   assign in_ready_o = !cur_busy || retire;
   assign load_new = in_valid_i && in_ready_o;
   assign issue = load_new || (cur_busy && !cur_done);
 
+  // A step after the first of an ordering takes the block that the previous
+  // step of the slot wrote back two cycles ago
   always_comb begin
-    step_nt = load_new ? in_nt_i : nt_rd[ptr_q];
-    step_index = load_new ? '0 : step_rd[ptr_q];
-    step_load = load_new ? in_load_i : load_rd[ptr_q];
+    step_nt = load_new ? in_nt_i : nxt_nt_q;
+    step_index = load_new ? '0 : nxt_step_q;
+    step_load = load_new ? in_load_i : nxt_load_q;
     info = step_info(step_nt, step_index);
-    gram_src = load_new ? widen(gram_i.g_diag, gram_i.g_off) : gram_rd[ptr_q];
-    work_src = info.reload ? permute(gram_src, order_layers(step_nt, info.t)) : work_cur;
-  end
-
-  // Channel of the slot
-  vol_ram_1r1w #(
-      .Width($bits(hs_word_t)),
-      .Depth(Slots)
-  ) u_hs_ram (
-      .clk_i  (clk_i),
-      .we_i   (load_new),
-      .waddr_i(ptr_q),
-      .wdata_i(gram_i.hs),
-      .re_i   (slot_re),
-      .raddr_i(ptr_next),
-      .rdata_o(hs_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_read_q <= 1'b0;
-    end else begin
-      slot_read_q <= slot_re;
+    gram_in.diag = gram_i.g_diag;
+    gram_in.off = gram_i.g_off;
+    gram_src = load_new ? gram_in : nxt_gram_q;
+    work_src = permute(widen(gram_src), order_layers(step_nt, info.t));
+    if (!info.reload) begin
+      work_src = '0;
+      for (int k = 0; k < NumCol; k++) begin
+        work_src.diag[k] = work_back.diag[k];
+        work_src.off[k]  = work_back.off[k];
+      end
+    end
+    for (int k = 0; k < NumCol; k++) begin
+      work_issued.diag[k] = work_src.diag[k];
+      work_issued.off[k]  = work_src.off[k];
     end
   end
 
@@ -570,12 +603,17 @@ module vol_chol_ring
   logic [SlotW-1:0] s9_slot_q;
   logic [LayerW-1:0] s9_row_q;
   logic signed [NumCol-1:0][1:0][LW-1:0] s9_l_q;
+  logic [2:0] s8_nt;
+  logic [LayerW-1:0] s8_t;
 
   always_comb begin
     for (int index = 0; index < NumVal; index++) begin
       s8_l[index] = factor_round(s8_full_q[index], s8_ie_q);
     end
   end
+
+  assign s8_nt = nt_rd[s8_tag_q.slot];
+  assign s8_t  = s8_tag_q.t;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,94 +623,48 @@ module vol_chol_ring
     end
   end
 
+  // Data stages from here on load every cycle and the valid travels beside
+  // them, which keeps the valid off the data enables
   always_ff @(posedge clk_i) begin
-    if (s8_valid_q) begin
-      s9_slot_q <= s8_tag_q.slot;
-      s9_row_q  <= s8_tag_q.row;
-      for (int col = 0; col < NumCol; col++) begin
-        s9_l_q[col][0] <= s8_l[1+2*col];
-        s9_l_q[col][1] <= s8_l[2+2*col];
-      end
+    s9_slot_q <= s8_tag_q.slot;
+    s9_row_q  <= s8_tag_q.row;
+    for (int col = 0; col < NumCol; col++) begin
+      s9_l_q[col][0] <= s8_l[1+2*col];
+      s9_l_q[col][1] <= s8_l[2+2*col];
     end
   end
 
-  // The ordering in progress of each slot is staged in registers, and the
-  // whole ordering is written to its RAM with every row. The top row of an
-  // ordering comes first and starts from zero.
-  logic s8_first;
-  fac_rows_t fac_row;
-  logic [MaxOrders-1:0] fac_re;
-  logic [MaxOrders-1:0] fac_read_q;
-  fac_rows_t [MaxOrders-1:0] fac_rdata;
-  vol_factor_t [MaxOrders-1:0] fac_ret;
+  // Hand every row to the entry store
+  assign row_valid_o = s9_valid_q;
+  assign row_off_o   = s9_l_q;
 
-  assign s8_first = s8_tag_q.row == LayerW'(nt_rd[s8_tag_q.slot] - 3'd1);
-
-  // Merge the new row
-  always_comb begin
-    fac_row = s8_first ? '0 : stage_rd[s8_tag_q.slot];
-    fac_row.l_diag[s8_tag_q.row] = s8_l[0];
-    fac_row.inv_m[s8_tag_q.row] = s8_im_q;
-    fac_row.inv_e[s8_tag_q.row] = s8_ie_q;
-    for (int row = 1; row < MaxLayers; row++) begin
-      for (int col = 0; col < row; col++) begin
-        if (s8_tag_q.row == LayerW'(row)) begin
-          fac_row.l_off[lower_index(row, col)][0] = s8_l[1+2*col];
-          fac_row.l_off[lower_index(row, col)][1] = s8_l[2+2*col];
-        end
-      end
-    end
+  always_ff @(posedge clk_i) begin
+    row_seq_o  <= seq_rd[s8_tag_q.slot];
+    row_t_o    <= s8_t;
+    row_r_o    <= s8_tag_q.row;
+    row_diag_o <= s8_l[0];
+    row_im_o   <= s8_im_q;
+    row_ie_o   <= s8_ie_q;
   end
 
-  // Keep one RAM per ordering, read a cycle ahead of retirement
-  for (genvar t = 0; t < MaxOrders; t++) begin : g_fac_ram
-    assign fac_re[t] = slot_re && fac_written_rd[ptr_next][t];
-
-    vol_ram_1r1w #(
-        .Width($bits(fac_rows_t)),
-        .Depth(Slots)
-    ) u_fac_ram (
-        .clk_i  (clk_i),
-        .we_i   (s8_valid_q && s8_tag_q.t == LayerW'(t)),
-        .waddr_i(s8_tag_q.slot),
-        .wdata_i(fac_row),
-        .re_i   (fac_re[t]),
-        .raddr_i(ptr_next),
-        .rdata_o(fac_rdata[t])
-    );
-  end
-
-  // Retire orderings left out of the estimate as zero
-  always_comb begin
-    fac_ret = '0;
-    for (int t = 0; t < MaxOrders; t++) begin
-      if (fac_written_rd[ptr_q][t]) begin
-        fac_ret[t].l_diag = fac_rdata[t].l_diag;
-        fac_ret[t].l_off  = fac_rdata[t].l_off;
-        fac_ret[t].inv_m  = fac_rdata[t].inv_m;
-        fac_ret[t].inv_e  = fac_rdata[t].inv_e;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fac_read_q <= '0;
-    end else begin
-      fac_read_q <= fac_re;
-    end
-  end
-
-  // Store the row of the factor
+  // Keep the pivots, l_21 and the inverse pivot of depth 2 that the gain and
+  // the layer pivots read. Orderings 2 and 3 share the place of 0 and 1,
+  // because only the depth-2 pivots at four layers read them, and those come
+  // right after the row that wrote them.
   always_ff @(posedge clk_i) begin
     if (load_new) begin
-      fac_written_q[ptr_q] <= '0;
+      l21_q[ptr_q] <= '0;
+      im2_q[ptr_q] <= '0;
+      ie2_q[ptr_q] <= '0;
     end
     if (s8_valid_q) begin
-      stage_q[s8_tag_q.slot] <= fac_row;
-      fac_written_q[s8_tag_q.slot][s8_tag_q.t] <= 1'b1;
-      if (s8_tag_q.t < 2'd3 && s8_tag_q.row < 2'd2) begin
-        dsave_q[s8_tag_q.slot][s8_tag_q.t][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
+      if (s8_t < 2'd3 && s8_tag_q.row < 2'd2) begin
+        dsave_q[s8_tag_q.slot][s8_t][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
+      end
+      if (s8_tag_q.row == 2'd1) begin
+        l21_q[s8_tag_q.slot][s8_t[0]] <= {s8_l[2], s8_l[1]};
+        im2_q[s8_tag_q.slot][s8_t[0]] <= s8_im_q;
+        ie2_q[s8_tag_q.slot][s8_t[0]] <= s8_ie_q;
       end
     end
   end
@@ -711,27 +703,25 @@ module vol_chol_ring
   end
 
   always_ff @(posedge clk_i) begin
-    if (s9_valid_q) begin
-      s10_slot_q <= s9_slot_q;
-      s10_row_q  <= s9_row_q;
-      for (int upd = 0; upd < NumUpd; upd++) begin
-        logic signed [LW-1:0] a_re;
-        logic signed [LW-1:0] a_im;
-        logic signed [LW-1:0] b_re;
-        logic signed [LW-1:0] b_im;
-        a_re = s9_l_q[UpdA[upd]][0];
-        a_im = s9_l_q[UpdA[upd]][1];
-        b_re = s9_l_q[UpdB[upd]][0];
-        b_im = s9_l_q[UpdB[upd]][1];
-        s10_part_q[upd][0][0] <= part_lo(a_re, b_re[SchurHalfW-1:0]);
-        s10_part_q[upd][0][1] <= part_hi(a_re, b_re[LW-1:SchurHalfW]);
-        s10_part_q[upd][1][0] <= part_lo(a_im, b_im[SchurHalfW-1:0]);
-        s10_part_q[upd][1][1] <= part_hi(a_im, b_im[LW-1:SchurHalfW]);
-        s10_part_q[upd][2][0] <= part_lo(a_re, b_im[SchurHalfW-1:0]);
-        s10_part_q[upd][2][1] <= part_hi(a_re, b_im[LW-1:SchurHalfW]);
-        s10_part_q[upd][3][0] <= part_lo(a_im, b_re[SchurHalfW-1:0]);
-        s10_part_q[upd][3][1] <= part_hi(a_im, b_re[LW-1:SchurHalfW]);
-      end
+    s10_slot_q <= s9_slot_q;
+    s10_row_q  <= s9_row_q;
+    for (int upd = 0; upd < NumUpd; upd++) begin
+      logic signed [LW-1:0] a_re;
+      logic signed [LW-1:0] a_im;
+      logic signed [LW-1:0] b_re;
+      logic signed [LW-1:0] b_im;
+      a_re = s9_l_q[UpdA[upd]][0];
+      a_im = s9_l_q[UpdA[upd]][1];
+      b_re = s9_l_q[UpdB[upd]][0];
+      b_im = s9_l_q[UpdB[upd]][1];
+      s10_part_q[upd][0][0] <= part_lo(a_re, b_re[SchurHalfW-1:0]);
+      s10_part_q[upd][0][1] <= part_hi(a_re, b_re[LW-1:SchurHalfW]);
+      s10_part_q[upd][1][0] <= part_lo(a_im, b_im[SchurHalfW-1:0]);
+      s10_part_q[upd][1][1] <= part_hi(a_im, b_im[LW-1:SchurHalfW]);
+      s10_part_q[upd][2][0] <= part_lo(a_re, b_im[SchurHalfW-1:0]);
+      s10_part_q[upd][2][1] <= part_hi(a_re, b_im[LW-1:SchurHalfW]);
+      s10_part_q[upd][3][0] <= part_lo(a_im, b_re[SchurHalfW-1:0]);
+      s10_part_q[upd][3][1] <= part_hi(a_im, b_re[LW-1:SchurHalfW]);
     end
   end
 
@@ -755,19 +745,17 @@ module vol_chol_ring
   end
 
   always_ff @(posedge clk_i) begin
-    if (s10_valid_q) begin
-      s11_slot_q <= s10_slot_q;
-      s11_row_q  <= s10_row_q;
-      for (int upd = 0; upd < NumUpd; upd++) begin
-        logic signed [SchurW-1:0] sum_re;
-        logic signed [SchurW-1:0] sum_im;
-        sum_re = join_part(s10_part_q[upd][0][0], s10_part_q[upd][0][1]) +
-            join_part(s10_part_q[upd][1][0], s10_part_q[upd][1][1]) + SchurW'(1 << (LFrac - 1));
-        sum_im = join_part(s10_part_q[upd][2][0], s10_part_q[upd][2][1]) -
-            join_part(s10_part_q[upd][3][0], s10_part_q[upd][3][1]) + SchurW'(1 << (LFrac - 1));
-        s11_upd_q[upd][0] <= (SchurW - LFrac)'(sum_re >>> LFrac);
-        s11_upd_q[upd][1] <= (SchurW - LFrac)'(sum_im >>> LFrac);
-      end
+    s11_slot_q <= s10_slot_q;
+    s11_row_q  <= s10_row_q;
+    for (int upd = 0; upd < NumUpd; upd++) begin
+      logic signed [SchurW-1:0] sum_re;
+      logic signed [SchurW-1:0] sum_im;
+      sum_re = join_part(s10_part_q[upd][0][0], s10_part_q[upd][0][1]) +
+          join_part(s10_part_q[upd][1][0], s10_part_q[upd][1][1]) + SchurW'(1 << (LFrac - 1));
+      sum_im = join_part(s10_part_q[upd][2][0], s10_part_q[upd][2][1]) -
+          join_part(s10_part_q[upd][3][0], s10_part_q[upd][3][1]) + SchurW'(1 << (LFrac - 1));
+      s11_upd_q[upd][0] <= (SchurW - LFrac)'(sum_re >>> LFrac);
+      s11_upd_q[upd][1] <= (SchurW - LFrac)'(sum_im >>> LFrac);
     end
   end
 
@@ -786,30 +774,35 @@ module vol_chol_ring
     return MatW'(diff);
   endfunction
 
-  // The working matrix is held as issued and as updated, in two RAMs, so that
-  // the issue and the write-back each have a read port of their own
-  mat_t work_in_rdata;
-  mat_t work_head_q;
-  mat_t work_next;
+  // The block as issued waits in a RAM for the subtraction. The updated
+  // block goes back to the issue through two register stages, because the
+  // slot comes round again two cycles after stage 11.
+  block_t work_in_rdata;
+  block_t work_head_q;
+  block_t work_next;
+  block_t wb_q;
+  block_t nxt_work_q;
+  logic   wb_valid_q;
+  logic   nxt_work_valid_q;
 
-  // Read the matrix as issued at stage 9 and hold it for the subtraction
+  // Read the block as issued at stage 9 and hold it for the subtraction. The
+  // RAM spans every value of a slot index, 16 words, which puts it into a
+  // macro; 13 words would be 4,095 bits of flip-flops.
   vol_ram_1r1w #(
-      .Width($bits(mat_t)),
-      .Depth(Slots)
-  ) u_work_in_ram (
+      .Width($bits(block_t)),
+      .Depth(SlotRange)
+  ) u_work_ram (
       .clk_i  (clk_i),
       .we_i   (issue),
       .waddr_i(ptr_q),
-      .wdata_i(work_src),
+      .wdata_i(work_issued),
       .re_i   (s9_valid_q),
       .raddr_i(s9_slot_q),
       .rdata_o(work_in_rdata)
   );
 
   always_ff @(posedge clk_i) begin
-    if (s10_valid_q) begin
-      work_head_q <= work_in_rdata;
-    end
+    work_head_q <= work_in_rdata;
   end
 
   always_comb begin
@@ -834,19 +827,22 @@ module vol_chol_ring
     end
   end
 
-  // Write back the updated matrix for the next visit of the slot
-  vol_ram_1r1w #(
-      .Width($bits(mat_t)),
-      .Depth(Slots)
-  ) u_work_out_ram (
-      .clk_i  (clk_i),
-      .we_i   (s11_valid_q),
-      .waddr_i(s11_slot_q),
-      .wdata_i(work_next),
-      .re_i   (slot_re),
-      .raddr_i(ptr_next),
-      .rdata_o(work_cur)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      nxt_work_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= s11_valid_q;
+      nxt_work_valid_q <= wb_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_q <= work_next;
+    nxt_work_q <= wb_q;
+  end
+
+  assign work_back = nxt_work_q;
 
   // ---------------------------------------------------------------------------
   // Operands of the layer pivots at depth 2
@@ -857,11 +853,6 @@ module vol_chol_ring
   // writes its row, so that the pivot is ready before the estimate retires.
   logic deep_fire;
   logic deep_lane;
-  logic [2:0] s8_nt;
-  logic [LayerW-1:0] s8_t;
-
-  assign s8_nt = nt_rd[s8_tag_q.slot];
-  assign s8_t  = s8_tag_q.t;
 
   // Pick the step that closes each depth-2 pivot
   always_comb begin
@@ -887,7 +878,8 @@ module vol_chol_ring
   end
 
   // At NT 3 the step is depth 2 of ordering 1, and d_1 is the shared one of
-  // ordering 0. At NT 4 it is depth 1 of ordering 0 or 2.
+  // ordering 0. At NT 4 it is depth 1 of ordering 0 or 2, whose l_21 the
+  // step before saved.
   always_ff @(posedge clk_i) begin
     if (deep_fire) begin
       deep_slot_o <= s8_tag_q.slot;
@@ -899,7 +891,7 @@ module vol_chol_ring
       end else begin
         deep_d1_o  <= GW'(s8_tag_q.d);
         deep_d2_o  <= dsave_rd[s8_tag_q.slot][s8_t][1];
-        deep_l21_o <= stage_rd[s8_tag_q.slot].l_off[0];
+        deep_l21_o <= l21_rd[s8_tag_q.slot][0];
       end
     end
   end
@@ -907,29 +899,6 @@ module vol_chol_ring
   // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
-
-  // Copy the shared prefix rows from the ordering that computed them
-  function automatic vol_factor_t [MaxOrders-1:0] share_rows(vol_factor_t [MaxOrders-1:0] fac,
-                                                             logic [2:0] nt);
-    vol_factor_t [MaxOrders-1:0] shared;
-    shared = fac;
-    if (nt == 3'd3) begin
-      shared[1].l_diag[0] = fac[0].l_diag[0];
-      shared[1].inv_m[0]  = fac[0].inv_m[0];
-      shared[1].inv_e[0]  = fac[0].inv_e[0];
-    end
-    if (nt == 3'd4) begin
-      for (int dst = 1; dst < MaxOrders; dst += 2) begin
-        for (int row = 0; row < 2; row++) begin
-          shared[dst].l_diag[row] = fac[dst-1].l_diag[row];
-          shared[dst].inv_m[row]  = fac[dst-1].inv_m[row];
-          shared[dst].inv_e[row]  = fac[dst-1].inv_e[row];
-        end
-        shared[dst].l_off[0] = fac[dst-1].l_off[0];
-      end
-    end
-    return shared;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -944,8 +913,6 @@ module vol_chol_ring
       ret_half_o <= half_rd[ptr_q];
       ret_est_o  <= est_rd[ptr_q];
       ret_last_o <= last_rd[ptr_q];
-      ret_hs_o   <= hs_rdata;
-      ret_fac_o  <= share_rows(fac_ret, nt_rd[ptr_q]);
       ret_slot_o <= ptr_q;
       for (int t = 0; t < 3; t++) begin
         ret_d1_o[t] <= dsave_rd[ptr_q][t][0];
@@ -953,6 +920,9 @@ module vol_chol_ring
       for (int t = 0; t < 2; t++) begin
         ret_d2_o[t] <= dsave_rd[ptr_q][t][1];
       end
+      ret_l21_o  <= l21_rd[ptr_q];
+      ret_im2_o  <= im2_rd[ptr_q];
+      ret_ie2_o  <= ie2_rd[ptr_q];
       ret_nt_o   <= nt_rd[ptr_q];
       ret_mode_o <= mode_rd[ptr_q];
       ret_meta_o <= meta_rd[ptr_q];
@@ -960,8 +930,8 @@ module vol_chol_ring
   end
 
 `ifndef SYNTHESIS
-  // The loop closes before the slot comes round again
-  initial assert (WriteStage < Slots);
+  // The write-back reaches the issue exactly when the slot comes round
+  initial assert (WriteStage + 2 == Slots);
 
   // Retire in entry order and never past the contexts in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> busy_q[ptr_q])
@@ -970,31 +940,27 @@ module vol_chol_ring
                    (enter_seq_q - retire_seq_q) <= SeqW'(Slots))
   else $error("vol_chol_ring: context count out of range");
 
-  // Row writes and write-backs never land on the slot being issued
+  // The copy of the next slot matches the slot when it is visited
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   nxt_busy_q == busy_q[ptr_q] && (!nxt_busy_q || nxt_step_q == step_q[ptr_q]))
+  else $error("vol_chol_ring: copy of the next slot is stale");
+
+  // Row writes and write-backs never land on the slot being issued, and a
+  // write-back belongs to the slot two ahead
   assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q && issue |-> s11_slot_q != ptr_q)
   else $error("vol_chol_ring: write-back collides with issue");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q |-> s11_slot_q == ptr_ahead)
+  else $error("vol_chol_ring: write-back off its slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && load_new |-> s8_tag_q.slot != ptr_q)
   else $error("vol_chol_ring: row write collides with a new context");
 
-  // Slot RAMs are read on the visit before, and only once loaded
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_busy |-> slot_read_q)
-  else $error("vol_chol_ring: slot RAM not read ahead of the visit");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_re |-> busy_q[ptr_next] && ptr_next != ptr_q)
-  else $error("vol_chol_ring: slot RAM read of an empty or loading slot");
+  // A step after the first of an ordering finds the write-back of its slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !info.reload |-> nxt_work_valid_q)
+  else $error("vol_chol_ring: step issued without the updated block");
 
-  // Working matrix RAMs are never read at the slot being written
+  // The block RAM is never read at the slot being written
   assert property (@(posedge clk_i) disable iff (!rst_ni) s9_valid_q && issue |-> s9_slot_q != ptr_q)
-  else $error("vol_chol_ring: issued matrix read at the slot being issued");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q && slot_re |-> s11_slot_q != ptr_next)
-  else $error("vol_chol_ring: updated matrix read at the slot being written back");
-
-  // Factor RAMs are never read at the slot of a row write, and a retiring
-  // slot has read every ordering that it wrote
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && slot_re |-> s8_tag_q.slot != ptr_next)
-  else $error("vol_chol_ring: factor RAM read of the slot being written");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retire |-> (fac_read_q & fac_written_rd[ptr_q]) == fac_written_rd[ptr_q])
-  else $error("vol_chol_ring: factor RAM not read ahead of retirement");
+  else $error("vol_chol_ring: issued block read at the slot being issued");
 
   // Depth-2 pivots exist only at three and four layers
   assert property (@(posedge clk_i) disable iff (!rst_ni) deep_fire |-> s8_nt > 3'd2)
