@@ -692,8 +692,9 @@ ordering shares with the ordering before it (depths 1 and 2 of orderings 1
 and 3 at ``NT = 4``, depth 1 of ordering 1 at ``NT = 3``) is taken from that
 ordering's head registers, and a row that the estimate never computes is sent
 as zero. The channel RAM is read for the next head in every cycle, and its
-output goes straight to the write port of ``vol_chbuf``. The head is complete
-``NT + 1`` cycles after the write of the entry before it, which is less than
+output goes straight to the write port of ``vol_chbuf``. A retired head is
+complete at most ``NT + 1`` cycles after the write of the entry before it,
+which is less than
 the prep period of 4 cycles at ``NT`` of 1 and 2 and of 12 cycles at ``NT`` of
 3 and 4. In normal operation the head is complete long before the gain
 pipeline finishes 12 cycles after retirement, so the output timing is that of
@@ -737,12 +738,13 @@ an entry read in one cycle.
 The block RAM spans the 16 values of a slot index, which maps it to macros;
 with 13 words it would stay in 4,095 bits of flip-flops. The Gram slots stay
 in registers, because a RAM of 13 words of 544 bits would take 12 macros. The
-saved ``l_21`` and inverse pivot of depth 2 of orderings 0 and 1 (1,846 bits),
-which the gain reads at retirement, are registers as well.
+``l_21`` and inverse pivot of depth 2 saved per slot (1,846 bits) are
+registers as well. The gain reads them at retirement, and the depth-2 pivots
+at four layers read ``l_21`` one step after it was saved.
 
 Reading a whole entry from the RAMs in one cycle would take 2,292 bits at once,
 36 columns of 64 bits. Reading one ordering per cycle needs 9, which is why
-the head is assembled in registers (1,904 bits).
+the head is assembled in registers (1,762 bits in ``make synth-units``).
 
 In the macro build, a read of the word being written in the same cycle
 returns undefined data, and no logic may follow a RAM read in the same cycle.
@@ -1659,7 +1661,8 @@ pointer. The latest paths of ``vol_chol`` are now in the layer pivots of
 and with ideal clocks from ``kf2_q`` to ``f_q``. Its 31 macros are 22
 ``fakeregfile_32x46`` (the block RAM of the ring and the channel RAM) and 9
 ``fakeregfile_128x64`` (the row RAMs), and no net of the unit is wider than
-1,255 pins. In ``vol_trellis`` the registers divide as follows.
+1,255 pins (``make synth-units``). In ``vol_trellis`` the registers divide as
+follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1
