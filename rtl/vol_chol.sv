@@ -365,7 +365,6 @@ module vol_chol
 
   logic [EntryW-1:0] head_seq_q;
   logic [EntryW-1:0] head_next;
-  logic [OutPtrW-1:0] out_rd_next;
   logic out_re;
   logic out_read_q;
   logic wr_fire;
@@ -374,8 +373,6 @@ module vol_chol
 
   assign wr_fire = wr_valid_o && wr_ready_i;
   assign head_next = head_seq_q + EntryW'(wr_fire);
-  assign out_rd_next = !wr_fire ? out_rd_q : (out_rd_q == OutPtrW'(OutDepth - 1)) ? '0 :
-      out_rd_q + 1'b1;
   assign row_word = {row_off, row_diag, row_im, row_ie};
 
   // Read the channel of the next head every cycle once it has retired
@@ -405,11 +402,11 @@ module vol_chol
   // One RAM per depth holds the row of every ordering, the orderings of an
   // estimate at consecutive places. The head reads one ordering per cycle
   // into registers, NT cycles in all, so that a whole entry is never read
-  // from the RAMs in one cycle.
+  // from the RAMs in one cycle. A new head always reads ordering 0 first, so
+  // only the head in place needs its layer count.
   logic [MaxLayers-1:0][RowMaxW-1:0] row_rdata;
   logic [MaxOrders-1:0][MaxLayers-1:0][RowMaxW-1:0] head_row_q;
   logic [2:0] out_nt_q[OutDepth];
-  logic [2:0] next_nt;
   logic [2:0] head_nt;
   logic [2:0] fill_t;
   logic [2:0] fill_t_q;
@@ -418,10 +415,9 @@ module vol_chol
   logic [LayerW-1:0] fill_cap_t_q;
   logic [2:0] fill_cnt_q;
 
-  assign next_nt = out_nt_q[out_rd_next];
   assign head_nt = out_nt_q[out_rd_q];
   assign fill_t  = wr_fire ? '0 : fill_t_q;
-  assign fill_re = out_re && (fill_t < next_nt);
+  assign fill_re = out_re && (wr_fire || fill_t_q < head_nt);
 
   for (genvar r = 0; r < MaxLayers; r++) begin : g_row
     localparam int unsigned Width = LW * (1 + 2 * r) + IsqW + IsqExpW;
