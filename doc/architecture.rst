@@ -1602,12 +1602,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +5
      - -301
    * - ``vol_chol``
-     - 147,809
-     - 30,921
+     - 148,092
+     - 30,922
      - 31
-     - 26,135
-     - +6
-     - -303
+     - 26,168
+     - +11
+     - -391
    * - ``vol_chbuf``
      - 10,687
      - 1,354
@@ -1656,12 +1656,13 @@ spare and missed by 410 ps with ideal clocks (``make synth``).
 
 The issue of the factor ring starts from the registered copy of the next
 slot, so the select of the Gram slots is no longer on a path from the ring
-pointer. The latest paths of ``vol_chol`` are now in the layer pivots of
-``vol_chol_post``, by the layout estimate from ``cqinv_q`` to ``piv_prod_q``
-and with ideal clocks from ``kf2_q`` to ``f_q``. Its 31 macros are 22
+pointer. By the layout estimate the latest path of ``vol_chol`` now runs
+from the inverse pivot to ``s7_hi_q``, the product stage of the row. With
+ideal clocks it is in the depth-2 pivots of ``vol_chol_post``, from ``kf2_q``
+to ``f_q``. Its 31 macros are 22
 ``fakeregfile_32x46`` (the block RAM of the ring and the channel RAM) and 9
 ``fakeregfile_128x64`` (the row RAMs), and no net of the unit is wider than
-1,255 pins (``make synth-units``). In ``vol_trellis`` the registers divide as
+1,307 pins (``make synth-units``). In ``vol_trellis`` the registers divide as
 follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
