@@ -200,6 +200,8 @@ module vol_trellis
   );
 
   // Give the lanes to the sweep or the search
+  // Both units drive the lane inputs from logic, so the lane registers behind this select
+  // hold the only copy of them.
   assign lane_pass_valid = mode_trellis_q ? drive_pass_valid : sweep_pass_valid_i;
 
   for (genvar slice = 0; slice < PassOwners; slice++) begin : g_pass_owner

@@ -52,6 +52,9 @@ module vol_trellis_drive
   localparam int unsigned HeadW = 2 * LW;
   localparam int unsigned TargetW = MaxOrders * MaxLayers * 2 * CW;
   localparam int unsigned WideW = ProdW;
+  localparam int unsigned GroupLanes = (Lanes < 16) ? Lanes : 16;
+  localparam int unsigned Groups = Lanes / GroupLanes;
+  localparam int unsigned LoadCopies = 4;
 
   typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_t;
   typedef logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] target_t;
@@ -116,6 +119,15 @@ module vol_trellis_drive
     logic [3:0] slot;
     logic [1:0][LevelW-1:0] level;
   } lane_pos_t;
+
+  // Placement of a pass on the lanes
+  typedef struct packed {
+    logic [TrPassW-1:0] pass;
+    logic last;
+    vol_mod_e modulation;
+    logic [2:0] ulog2;
+    logic [2:0] slots_log2;
+  } place_t;
 
   // ---------------------------------------------------------------------------
   // Shape helpers
@@ -575,14 +587,13 @@ module vol_trellis_drive
     end
   end
 
+  // Take the words every cycle, because stage C reads them only in the cycle after a first pass
   always_ff @(posedge clk_i) begin
-    b_q <= a_q;
-    if (b_valid_q && b_q.first) begin
-      head_buf_q   <= head_rdata;
-      target_buf_q <= target_rdata[b_q.info.order][b_q.info.depth];
-      cost_buf_q   <= cost_rdata;
-      set_buf_q    <= set_rdata;
-    end
+    b_q          <= a_q;
+    head_buf_q   <= head_rdata;
+    target_buf_q <= target_rdata[b_q.info.order][b_q.info.depth];
+    cost_buf_q   <= cost_rdata;
+    set_buf_q    <= set_rdata;
   end
 
   // ---------------------------------------------------------------------------
@@ -591,6 +602,8 @@ module vol_trellis_drive
 
   logic c_valid_q;
   token_t c_q;
+  (* keep *) logic [LoadCopies-1:0] load_q;
+  (* keep *) place_t [Groups-1:0] place_q;
   logic [MaxLevels-1:0][ProdW-1:0] ltab_q;
   logic [1:0][CW-1:0] target_q;
   cost_t cost_q;
@@ -600,27 +613,49 @@ module vol_trellis_drive
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
+      load_q    <= '0;
     end else begin
       c_valid_q <= b_valid_q;
+      load_q    <= {LoadCopies{b_valid_q && b_q.first}};
     end
   end
 
+  // Copy the pass placement for each lane group
+  // The copies keep every placement bit under a few hundred pins. The attribute stops
+  // synthesis from joining them again.
   always_ff @(posedge clk_i) begin
     c_q <= b_q;
+    for (int group = 0; group < Groups; group++) begin
+      place_q[group] <= '{
+          pass: b_q.pass,
+          last: b_q.info.last,
+          modulation: b_q.meta.modulation,
+          ulog2: b_q.meta.ulog2,
+          slots_log2: b_q.shape.slots_log2
+      };
+    end
   end
 
-  // Multiply the diagonal entry by every amplitude and pick the slots' lane parts
+  // Multiply the diagonal entry by every amplitude
   always_ff @(posedge clk_i) begin
     logic signed [WideW-1:0] product;
-    if (c_valid_q && c_q.first) begin
+    if (load_q[0]) begin
       for (int j = 0; j < MaxLevels; j++) begin
         product = $signed(head_buf_q[c_q.meta.step[0]]) *
             level_amp(LevelW'(j), c_q.meta.modulation);
         ltab_q[j] <= (5'(j) < levels_per_axis(c_q.meta.modulation)) ? ProdW'(product) : '0;
       end
       target_q <= target_buf_q;
-      cost_q   <= cost_buf_q;
-      for (int k = 0; k < TrSlots; k++) begin
+    end
+    if (load_q[1]) begin
+      cost_q <= cost_buf_q;
+    end
+  end
+
+  // Pick the slots' lane parts, half of the slots on each load copy
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < TrSlots; k++) begin
+      if (load_q[2+k/(TrSlots/2)]) begin
         if (c_q.info.depth == 2'd0) begin
           slot_q[k].present <= k == 0;
           slot_q[k].metric  <= '0;
@@ -636,94 +671,92 @@ module vol_trellis_drive
 
   // Place every lane of the pass
   always_ff @(posedge clk_i) begin
+    place_t place;
     for (int lane = 0; lane < Lanes; lane++) begin
+      place = place_q[lane/GroupLanes];
       pos_q[lane] <= lane_position(
           {
-            c_q.pass, LanesLog2'(lane)
+            place.pass, LanesLog2'(lane)
           },
-          c_q.info.last,
-          c_q.meta.modulation,
-          c_q.meta.ulog2,
-          c_q.shape.slots_log2
+          place.last,
+          place.modulation,
+          place.ulog2,
+          place.slots_log2
       );
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage D: lane inputs and pass headers, to the lanes from stage E
+  // Stage D: lane inputs and pass headers, registered in the lanes
   // ---------------------------------------------------------------------------
 
-  logic d_valid_q;
-  token_t d_q;
-  logic e_valid_q;
+  logic   d_valid_q;
   // The pass index and step table of a pass stop here
   // verilator lint_off UNUSEDSIGNAL
-  token_t e_q;
+  token_t d_q;
   // verilator lint_on UNUSEDSIGNAL
-  vol_pass_t pass_q;
-  vol_lane_in_t [Lanes-1:0] lane_q;
-  logic [Lanes-1:0] absent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d_valid_q <= 1'b0;
-      e_valid_q <= 1'b0;
     end else begin
       d_valid_q <= c_valid_q;
-      e_valid_q <= d_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    d_q <= c_q;
+  end
+
+  // Pick every lane's slot
+  always_comb begin
     slot_t slot;
     logic  present;
-    d_q <= c_q;
-    e_q <= d_q;
-    pass_q <= '0;
-    pass_q.slot <= 4'(d_q.meta.ctx);
-    pass_q.order <= d_q.info.order;
-    pass_q.ref_layer <= d_q.info.layer;
-    pass_q.depth <= d_q.info.depth;
-    pass_q.pass <= 4'(d_q.pass);
-    pass_q.c <= target_q;
-    pass_q.ltab <= ltab_q;
-    pass_q.cost <= cost_q;
     for (int lane = 0; lane < Lanes; lane++) begin
       slot = slot_q[pos_q[lane].slot];
       present = pos_q[lane].in_range && slot.present;
-      lane_q[lane].valid <= present;
-      lane_q[lane].lev_i <= pos_q[lane].level[0];
-      lane_q[lane].lev_q <= pos_q[lane].level[1];
-      lane_q[lane].parent <= slot.metric;
-      lane_q[lane].part <= slot.part;
-      absent_q[lane] <= !present;
+      lane_o[lane].valid = present;
+      lane_o[lane].lev_i = pos_q[lane].level[0];
+      lane_o[lane].lev_q = pos_q[lane].level[1];
+      lane_o[lane].parent = slot.metric;
+      lane_o[lane].part = slot.part;
+      absent_o[lane] = !present;
     end
   end
 
-  assign pass_valid_o = e_valid_q;
-  assign pass_o = pass_q;
-  assign lane_o = lane_q;
-  assign absent_o = absent_q;
-  assign last_depth_o = e_q.info.last;
-  assign meta_o = e_q.meta;
+  always_comb begin
+    pass_o           = '0;
+    pass_o.slot      = 4'(d_q.meta.ctx);
+    pass_o.order     = d_q.info.order;
+    pass_o.ref_layer = d_q.info.layer;
+    pass_o.depth     = d_q.info.depth;
+    pass_o.pass      = 4'(d_q.pass);
+    pass_o.c         = target_q;
+    pass_o.ltab      = ltab_q;
+    pass_o.cost      = cost_q;
+  end
+
+  assign pass_valid_o = d_valid_q;
+  assign last_depth_o = d_q.info.last;
+  assign meta_o = d_q.meta;
 
   always_comb begin
     sel_head_o = '0;
-    sel_head_o.first = e_q.first;
-    sel_head_o.last = e_q.last;
-    sel_head_o.block_log2 = 4'(e_q.shape.slots_log2) + mod_log2(e_q.meta.modulation) -
-        4'(e_q.meta.ulog2);
-    sel_head_o.pd = e_q.shape.pd;
-    sel_head_o.states = 5'(1 << e_q.meta.ulog2);
-    sel_head_o.purge_en = e_q.purge_en;
-    sel_head_o.threshold = e_q.threshold;
+    sel_head_o.first = d_q.first;
+    sel_head_o.last = d_q.last;
+    sel_head_o.block_log2 = 4'(d_q.shape.slots_log2) + mod_log2(d_q.meta.modulation) -
+        4'(d_q.meta.ulog2);
+    sel_head_o.pd = d_q.shape.pd;
+    sel_head_o.states = 5'(1 << d_q.meta.ulog2);
+    sel_head_o.purge_en = d_q.purge_en;
+    sel_head_o.threshold = d_q.threshold;
     last_head_o = '0;
-    last_head_o.first = e_q.first;
-    last_head_o.last = e_q.last;
-    last_head_o.modulation = e_q.meta.modulation;
-    last_head_o.states = 5'(1 << e_q.meta.ulog2);
-    last_head_o.purge_en = e_q.purge_en;
-    last_head_o.threshold = e_q.threshold;
+    last_head_o.first = d_q.first;
+    last_head_o.last = d_q.last;
+    last_head_o.modulation = d_q.meta.modulation;
+    last_head_o.states = 5'(1 << d_q.meta.ulog2);
+    last_head_o.purge_en = d_q.purge_en;
+    last_head_o.threshold = d_q.threshold;
   end
 
 `ifndef SYNTHESIS

@@ -63,7 +63,7 @@ module vol_trellis_drive_props
   localparam int unsigned CountW = $clog2(TrContexts + 1);
 
   // Cycles from a step's issue to its first pass at the lane ports
-  localparam int unsigned IssueDelay = 5;
+  localparam int unsigned IssueDelay = 4;
 
   logic start;
 
