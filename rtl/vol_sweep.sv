@@ -37,7 +37,7 @@ module vol_sweep
   localparam int unsigned MaxPasses = (GridSize + Lanes - 1) / Lanes;
   localparam int unsigned PassW = 4;
   // Hold enough REs for the depth-1 passes that fill one round trip through the lanes
-  localparam int unsigned SlotCount = (LaneLatency + 2) / 2;
+  localparam int unsigned SlotCount = (LaneLatency + 1) / 2;
   localparam int unsigned SlotW = (SlotCount > 1) ? $clog2(SlotCount) : 1;
   localparam int unsigned SlotCountW = $clog2(SlotCount + 1);
   localparam int unsigned FlightW = $clog2(LaneReInFlight + 1);
@@ -45,7 +45,8 @@ module vol_sweep
   localparam int unsigned ZTabW = ZW + 1;
   localparam int unsigned ZSumW = ZW + 2;
   localparam int unsigned Thresholds = MaxLevels - 1;
-  localparam int unsigned HeadStages = LaneLatency - 1;
+  localparam int unsigned GroupLanes = (Lanes < 16) ? Lanes : 16;
+  localparam int unsigned Groups = Lanes / GroupLanes;
   localparam int unsigned WideW = 32;
   localparam int unsigned StorePtrW = $clog2(TabSlots);
 
@@ -98,12 +99,38 @@ module vol_sweep
     logic [PassW-1:0] pass;
   } slice_head_t;
 
+  // Slot and ordering of the slice tables to load
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic order;
+  } slice_pick_t;
+
   // Slice tables of the depth-1 pass about to return
   typedef struct packed {
     slice_head_t head;
     logic [Thresholds-1:0] used;
     slice_set_t set;
   } slice_tab_t;
+
+  // Words of one lane slot
+  typedef struct packed {
+    slot_t slot;
+    slice_set_t [1:0] slice;
+  } store_t;
+
+  localparam int unsigned StoreW = $bits(store_t);
+  localparam int unsigned StoreBankW = 512;
+  localparam int unsigned StoreBanks = (StoreW + StoreBankW - 1) / StoreBankW;
+
+  // Copies of the depth-2 choice: one per table read, then one per lane group
+  localparam int unsigned ReadHead = 0;
+  localparam int unsigned ReadLtab = 1;
+  localparam int unsigned ReadL21Re = 2;
+  localparam int unsigned ReadL21Im = 3;
+  localparam int unsigned ReadCost = 4;
+  localparam int unsigned ReadCopies = 5;
+  localparam int unsigned D2Copies = ReadCopies + Groups;
+  localparam int unsigned PickCopies = 4;
 
   // Last pass index of a depth per modulation
   function automatic pass_tab_t last_pass_table();
@@ -120,8 +147,8 @@ module vol_sweep
     $error("vol_sweep: too few lanes for the pass index");
   end
 
-  if (LaneLatency < 2) begin : g_latency_check
-    $error("vol_sweep: the slice needs a lane latency of at least two cycles");
+  if (LaneLatency != 3) begin : g_latency_check
+    $error("vol_sweep: the slice is timed for a lane latency of three cycles");
   end
 
   // Add or subtract the factor times every level amplitude
@@ -227,10 +254,11 @@ module vol_sweep
     return level;
   endfunction
 
+  store_t [SlotCount-1:0] store_q;
+  store_t store_new;
   slot_t [SlotCount-1:0] slot_q;
-  slot_t slot_new;
   slice_set_t [SlotCount-1:0][1:0] slot_slice_q;
-  slice_set_t [1:0] slice_new;
+  (* keep *) logic [SlotCount-1:0][StoreBanks-1:0] write_sel_q;
   logic [SlotW-1:0] write_ptr_q;
   logic [SlotW-1:0] issue_ptr_q;
   logic [SlotCountW-1:0] slot_count_q;
@@ -242,14 +270,25 @@ module vol_sweep
 
   logic re_two_layers;
   logic accept;
+  (* keep *) logic [D2Copies-1:0] d2_q;
+  logic start_pending;
   logic issue_d1;
   logic issue_d2;
   logic issue;
+  logic [ReadCopies-1:0][SlotW-1:0] read_slot;
+  logic [ReadCopies-1:0] read_order;
   logic [SlotW-1:0] sel_slot;
   logic sel_order;
   logic [PassW-1:0] sel_pass;
+  // The tables of the chosen slot are read through their own copies of the choice
+  // verilator lint_off UNUSEDSIGNAL
   slot_t sel;
-  order_tab_t sel_tab;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [1:0][CW-1:0] sel_c;
+  logic [MaxLevels-1:0][ProdW-1:0] sel_ltab;
+  logic [MaxLevels-1:0][ProdW-1:0] sel_l21_re;
+  logic [MaxLevels-1:0][ProdW-1:0] sel_l21_im;
+  logic [1:0][MaxLevels-1:0][MetricW-1:0] sel_cost;
   logic last_of_depth;
   logic last_order;
   logic final_pass;
@@ -258,25 +297,16 @@ module vol_sweep
   logic delivered;
   logic [MaxPasses-1:0] pass_hot;
   logic [MaxLevels-1:0] level_ok;
-  logic cost_layer;
-  vol_pass_t pass_d;
 
-  logic [HeadStages-1:0] head_valid_q;
-  slice_head_t [HeadStages-1:0] head_q;
+  logic head_valid_q;
+  slice_head_t head_q;
+  (* keep *) slice_pick_t [PickCopies-1:0] pick_q;
   slice_set_t head_set;
   logic [Thresholds-1:0] head_used;
   logic slice_valid_q;
   slice_tab_t slice_q;
   logic [MaxPasses-1:0] slice_hot;
   logic [Lanes-1:0][1:0][LevelW-1:0] level2_q;
-
-  logic pass_valid_q;
-  vol_pass_t pass_q;
-  vol_llr_ctx_t ctx_q;
-  logic [Lanes-1:0] lane_valid_d;
-  logic [Lanes-1:0] lane_valid_q;
-  vol_lane_in_t [Lanes-1:0] lane_d;
-  vol_lane_in_t [Lanes-1:0] lane_q;
 
   // ---------------------------------------------------------------------------
   // Table store
@@ -352,29 +382,54 @@ module vol_sweep
   assign accept = re_valid_i && re_ready_o;
 
   always_comb begin
-    build_slot(re_i, line_rdata, slice_rdata, slot_new, slice_new);
+    build_slot(re_i, line_rdata, slice_rdata, store_new.slot, store_new.slice);
   end
 
+  // Write a slot bank by bank, each bank with its own copy of the write select
+  // The copies keep every write enable under a thousand pins. The attribute stops
+  // synthesis from joining them again.
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_slot
-    always_ff @(posedge clk_i) begin
-      if (accept && write_ptr_q == SlotW'(slot)) begin
-        slot_q[slot]       <= slot_new;
-        slot_slice_q[slot] <= slice_new;
+    for (genvar bank = 0; bank < StoreBanks; bank++) begin : g_bank
+      localparam int unsigned Low = bank * StoreBankW;
+      localparam int unsigned High = (Low + StoreBankW < StoreW) ? Low + StoreBankW : StoreW;
+      always_ff @(posedge clk_i) begin
+        if (accept && write_sel_q[slot][bank]) begin
+          store_q[slot][High-1:Low] <= store_new[High-1:Low];
+        end
       end
     end
+
+    assign slot_q[slot]       = store_q[slot].slot;
+    assign slot_slice_q[slot] = store_q[slot].slice;
   end
 
   // Choose the pass of this cycle
   // A depth-1 result starts its depth-2 pass at once, so depth-1 metrics never wait in
-  // storage, and a new depth-1 pass takes only the cycles that no result claims.
-  assign issue_d2 = res_valid_i && !res_pass_i.final_pass;
-  assign issue_d1 = !issue_d2 && start_count_q != '0;
+  // storage, and a new depth-1 pass takes only the cycles that no result claims. The sweep
+  // follows its depth-1 passes itself, so the depth-2 choice comes from registers.
+  assign issue_d2 = d2_q[0];
+  assign start_pending = start_count_q != '0;
+  assign issue_d1 = !issue_d2 && start_pending;
   assign issue = issue_d1 || issue_d2;
-  assign sel_slot = issue_d2 ? res_pass_i.slot[SlotW-1:0] : issue_ptr_q;
-  assign sel_order = issue_d2 ? res_pass_i.order[0] : issue_order_q;
+
+  // Select the slot and ordering once per table, each with its own copy of the choice
+  for (genvar copy = 0; copy < ReadCopies; copy++) begin : g_read
+    assign read_slot[copy]  = d2_q[copy] ? res_pass_i.slot[SlotW-1:0] : issue_ptr_q;
+    assign read_order[copy] = d2_q[copy] ? res_pass_i.order[0] : issue_order_q;
+  end
+
+  assign sel_slot = read_slot[ReadHead];
+  assign sel_order = read_order[ReadHead];
   assign sel_pass = issue_d2 ? res_pass_i.pass : issue_pass_q;
   assign sel = slot_q[sel_slot];
-  assign sel_tab = sel.order[sel_order];
+
+  assign sel_c = d2_q[ReadLtab] ? slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].c2 :
+      slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].c1;
+  assign sel_ltab = d2_q[ReadLtab] ? slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].ltab2 :
+      slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].ltab1;
+  assign sel_l21_re = slot_q[read_slot[ReadL21Re]].order[read_order[ReadL21Re]].l21_re;
+  assign sel_l21_im = slot_q[read_slot[ReadL21Im]].order[read_order[ReadL21Im]].l21_im;
+  assign sel_cost = slot_q[read_slot[ReadCost]].cost[d2_q[ReadCost]^read_order[ReadCost]];
 
   assign last_of_depth = sel_pass == sel.last_pass;
   assign last_order = sel_order == sel.two_layers;
@@ -385,21 +440,23 @@ module vol_sweep
       && res_pass_i.order[0] == flight_two_q;
 
   // Assemble the broadcast header and tables
-  assign cost_layer = issue_d2 ? !sel_order : sel_order;
-
   always_comb begin
-    pass_d            = '0;
-    pass_d.slot       = 4'(sel_slot);
-    pass_d.order      = OrderW'(sel_order);
-    pass_d.ref_layer  = LayerW'(sel_order);
-    pass_d.depth      = issue_d2 ? 2'd2 : 2'd1;
-    pass_d.pass       = sel_pass;
-    pass_d.final_pass = final_pass;
-    pass_d.last_pass  = final_pass && last_of_depth;
-    pass_d.c          = issue_d2 ? sel_tab.c2 : sel_tab.c1;
-    pass_d.ltab       = issue_d2 ? sel_tab.ltab2 : sel_tab.ltab1;
-    pass_d.cost       = sel.cost[cost_layer];
+    pass_o            = '0;
+    pass_o.slot       = 4'(sel_slot);
+    pass_o.order      = OrderW'(sel_order);
+    pass_o.ref_layer  = LayerW'(sel_order);
+    pass_o.depth      = issue_d2 ? 2'd2 : 2'd1;
+    pass_o.pass       = sel_pass;
+    pass_o.final_pass = final_pass;
+    pass_o.last_pass  = final_pass && last_of_depth;
+    pass_o.c          = sel_c;
+    pass_o.ltab       = sel_ltab;
+    pass_o.cost       = sel_cost;
   end
+
+  assign pass_valid_o = issue;
+  assign ctx_valid_o = issue;
+  assign ctx_o = sel.ctx;
 
   // Decode the pass index and the levels in use
   always_comb begin
@@ -413,42 +470,41 @@ module vol_sweep
 
   // Follow depth-1 passes of two-layer REs through the lanes
   // The slice of a depth-1 pass is prepared while its metrics are in the lanes, so the
-  // depth-2 pass leaves in the cycle its parent metrics arrive, as before.
+  // depth-2 pass leaves in the cycle its parent metrics arrive.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q  <= '0;
+      head_valid_q  <= 1'b0;
       slice_valid_q <= 1'b0;
+      d2_q          <= '0;
     end else begin
-      head_valid_q[0] <= issue_d1 && sel.two_layers;
-      for (int stage = 1; stage < HeadStages; stage++) begin
-        head_valid_q[stage] <= head_valid_q[stage-1];
-      end
-      slice_valid_q <= head_valid_q[HeadStages-1];
+      head_valid_q  <= issue_d1 && sel.two_layers;
+      slice_valid_q <= head_valid_q;
+      d2_q          <= {D2Copies{slice_valid_q}};
     end
   end
 
+  // Copy the slot and ordering for each part of the slice tables
   always_ff @(posedge clk_i) begin
-    head_q[0] <= '{slot: sel_slot, order: sel_order, pass: sel_pass};
-    for (int stage = 1; stage < HeadStages; stage++) begin
-      head_q[stage] <= head_q[stage-1];
-    end
+    head_q <= '{slot: sel_slot, order: sel_order, pass: sel_pass};
+    pick_q <= {PickCopies{slice_pick_t'({sel_slot, sel_order})}};
   end
 
-  // Load the slice tables one cycle ahead
-  assign head_set = slot_slice_q[head_q[HeadStages-1].slot][head_q[HeadStages-1].order];
+  // Load the slice tables every cycle, since the slice reads them one cycle after a head
+  assign head_set.dfe_im = slot_slice_q[pick_q[0].slot][pick_q[0].order].dfe_im;
+  assign head_set.ztab[0] = slot_slice_q[pick_q[1].slot][pick_q[1].order].ztab[0];
+  assign head_set.ztab[1] = slot_slice_q[pick_q[2].slot][pick_q[2].order].ztab[1];
+  assign head_set.threshold = slot_slice_q[pick_q[3].slot][pick_q[3].order].threshold;
 
   always_comb begin
     for (int j = 0; j < Thresholds; j++) begin
-      head_used[j] = 5'(j + 1) < levels_per_axis(slot_q[head_q[HeadStages-1].slot].modulation);
+      head_used[j] = 5'(j + 1) < levels_per_axis(slot_q[head_q.slot].modulation);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (head_valid_q[HeadStages-1]) begin
-      slice_q.head <= head_q[HeadStages-1];
-      slice_q.used <= head_used;
-      slice_q.set  <= head_set;
-    end
+    slice_q.head <= head_q;
+    slice_q.used <= head_used;
+    slice_q.set  <= head_set;
   end
 
   always_comb begin
@@ -457,8 +513,9 @@ module vol_sweep
     end
   end
 
-  // Drive every lane
+  // Drive every lane, to the lane registers after the owner select
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    localparam int unsigned Copy = ReadCopies + lane / GroupLanes;
     logic [LevelW-1:0] grid_i;
     logic [LevelW-1:0] grid_q;
     logic on_grid;
@@ -508,70 +565,38 @@ module vol_sweep
     assign z_im = ZSumW'(z_base_im) - ZSumW'(z_cross_im);
 
     always_ff @(posedge clk_i) begin
-      if (slice_valid_q) begin
-        level2_q[lane][0] <= slice_level(z_re, slice_q.set.threshold[0], slice_q.used);
-        level2_q[lane][1] <= slice_level(z_im, slice_q.set.threshold[1], slice_q.used);
-      end
+      level2_q[lane][0] <= slice_level(z_re, slice_q.set.threshold[0], slice_q.used);
+      level2_q[lane][1] <= slice_level(z_im, slice_q.set.threshold[1], slice_q.used);
     end
 
     // Form the partial sum of the other layer
     // Each part of l_21 s stays below 2^28 in magnitude, so the sums fit the product width.
-    assign part_re = $signed(sel_tab.l21_re[grid_i]) - $signed(sel_tab.l21_im[grid_q]);
-    assign part_im = $signed(sel_tab.l21_re[grid_q]) + $signed(sel_tab.l21_im[grid_i]);
-
-    assign lane_valid_d[lane] = issue && on_grid && level_ok[grid_i] && level_ok[grid_q];
+    assign part_re = $signed(sel_l21_re[grid_i]) - $signed(sel_l21_im[grid_q]);
+    assign part_im = $signed(sel_l21_re[grid_q]) + $signed(sel_l21_im[grid_i]);
 
     always_comb begin
-      lane_d[lane].valid = lane_valid_d[lane];
-      if (issue_d2) begin
-        lane_d[lane].lev_i   = level2_q[lane][0];
-        lane_d[lane].lev_q   = level2_q[lane][1];
-        lane_d[lane].parent  = res_metric_i[lane];
-        lane_d[lane].part[0] = part_re;
-        lane_d[lane].part[1] = part_im;
+      lane_o[lane].valid = (d2_q[Copy] || start_pending) && on_grid && level_ok[grid_i] &&
+          level_ok[grid_q];
+      if (d2_q[Copy]) begin
+        lane_o[lane].lev_i   = level2_q[lane][0];
+        lane_o[lane].lev_q   = level2_q[lane][1];
+        lane_o[lane].parent  = res_metric_i[lane];
+        lane_o[lane].part[0] = part_re;
+        lane_o[lane].part[1] = part_im;
       end else begin
-        lane_d[lane].lev_i  = grid_i;
-        lane_d[lane].lev_q  = grid_q;
-        lane_d[lane].parent = '0;
-        lane_d[lane].part   = '0;
+        lane_o[lane].lev_i  = grid_i;
+        lane_o[lane].lev_q  = grid_q;
+        lane_o[lane].parent = '0;
+        lane_o[lane].part   = '0;
       end
     end
-
-    assign lane_o[lane].valid  = lane_valid_q[lane];
-    assign lane_o[lane].lev_i  = lane_q[lane].lev_i;
-    assign lane_o[lane].lev_q  = lane_q[lane].lev_q;
-    assign lane_o[lane].parent = lane_q[lane].parent;
-    assign lane_o[lane].part   = lane_q[lane].part;
   end
-
-  // Register the lane drive
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pass_valid_q <= 1'b0;
-      lane_valid_q <= '0;
-    end else begin
-      pass_valid_q <= issue;
-      lane_valid_q <= lane_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      pass_q <= pass_d;
-      ctx_q  <= sel.ctx;
-      lane_q <= lane_d;
-    end
-  end
-
-  assign pass_valid_o = pass_valid_q;
-  assign pass_o = pass_q;
-  assign ctx_valid_o = pass_valid_q;
-  assign ctx_o = ctx_q;
 
   // Track slots, depth-1 progress and REs in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q   <= '0;
+      write_sel_q   <= (SlotCount * StoreBanks)'({StoreBanks{1'b1}});
       issue_ptr_q   <= '0;
       slot_count_q  <= '0;
       start_count_q <= '0;
@@ -583,6 +608,9 @@ module vol_sweep
       if (accept) begin
         write_ptr_q  <= next_slot(write_ptr_q);
         flight_two_q <= re_two_layers;
+        for (int slot = 0; slot < SlotCount; slot++) begin
+          write_sel_q[slot] <= {StoreBanks{next_slot(write_ptr_q) == SlotW'(slot)}};
+        end
       end
       if (issue_d1) begin
         if (!last_of_depth) begin
@@ -662,10 +690,26 @@ module vol_sweep
                    start_count_q <= slot_count_q)
   else $error("vol_sweep: slot accounting broken");
 
-  // Depth-1 results belong to a live slot
+  // Depth-1 results belong to a live slot, and arrive when the sweep expects them
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_d2 |-> slot_count_q != '0 &&
                    res_pass_i.depth == 2'd1 && sel.two_layers)
   else $error("vol_sweep: depth-1 result without its slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_d2 == (res_valid_i &&
+                   !res_pass_i.final_pass))
+  else $error("vol_sweep: depth-1 result out of step with its pass");
+
+  // Every copy of the depth-2 choice and of the write select follows its source
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d2_q == {D2Copies{issue_d2}})
+  else $error("vol_sweep: a copy of the depth-2 choice differs");
+  logic write_sel_match;
+  always_comb begin
+    write_sel_match = 1'b1;
+    for (int slot = 0; slot < SlotCount; slot++) begin
+      write_sel_match &= write_sel_q[slot] == {StoreBanks{write_ptr_q == SlotW'(slot)}};
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_sel_match)
+  else $error("vol_sweep: a copy of the write select differs");
 
   // Depth-2 passes find their slice prepared
   logic level_valid_q;

@@ -12,8 +12,9 @@ module tb_lanes;
   localparam int Lanes = Cfg.lanes;
   localparam int Grid = 256;
   localparam int IdleTimeout = 5000;
-  // The lanes pair REs, so the rate window spans a multiple of four REs
-  localparam int RateSkip = 8;
+  // Two-layer REs retire in a pattern that repeats every three REs, so the rate window
+  // spans a multiple of three REs
+  localparam int RateSkip = 12;
 
   import "DPI-C" function void vol_dpi_sweep_metrics_slice(
     input int nt,
