@@ -1252,11 +1252,25 @@ because every other term only adds.
 A lane takes three cycles (``LaneLatency``). The first registers the lane
 input beside the pass tables, the second forms the saturated residuals and the
 parent plus costs, and the third squares, sums, rounds and saturates. The
-tables ``c``, ``ltab`` and the costs are registered once for every 64 lanes,
-and every lane has its own register of the lane owner (sweep or search), so
-that no table bit or owner flag drives more than a few hundred pins. The
-selection tree, the last-depth folds and the partial sum update copy their
-step fields and valid flags the same way.
+sweep and the trellis drive present a pass, its tables and the lane inputs
+from logic, and the lane owner (sweep or search) selects between them in
+front of the lanes. The lane input register behind that select is the only
+register of the lane inputs, so a pass returns its metrics three cycles after
+it leaves its unit. The tables ``c``, ``ltab`` and the costs are registered
+once for every 64 lanes, and every lane has its own register of the lane
+owner, so that no table bit or owner flag drives more than a few hundred
+pins. The selection tree, the last-depth folds and the partial sum update
+copy their step fields and valid flags the same way.
+
+The trellis drive prepares a pass in four stages: the step choice, the reads
+of the context memories, the level table with the survivor slots and lane
+positions, and the slot select of every lane, which goes to the lanes from
+logic. The buffers of the memory words load in every cycle, because the next
+stage reads them only in the cycle after a first pass. That stage registers
+its load enable in four copies (level table and target, costs, and each half
+of the slots) and the placement of the pass (pass index, last depth,
+modulation, ``u`` and the slot count) once for every 16 lanes, so that none
+of these bits drives more than about a thousand pins.
 
 Exact mode
 ----------
@@ -1297,6 +1311,28 @@ table (the ``prior`` term of the cost rule, 0 when ``APRIORI_EN = 0``) and
 with ``RK[k] = round(65536 / k)`` for ``k = 1 .. 15``. Without a priori input
 every ``T_j`` is the midpoint ``(a_j - 1) 1024``, so the slice rounds ``z`` to
 the nearest level and clamps it. A tie (``T_j = z``) takes the higher level.
+
+Sweep schedule
+~~~~~~~~~~~~~~
+
+``vol_sweep`` holds two REs in lane slots, each with its tables and the slice
+tables of both orderings. A slot is written when its RE is accepted, in banks
+of 512 bits, and each bank has its own registered copy of the write select.
+In every cycle the sweep issues one pass. A depth-1 result of a two-layer RE
+returns three cycles after its pass and starts the depth-2 pass of the same
+ordering at once. Any other cycle takes the next depth-1 pass of the oldest
+slot that still has one. The sweep follows its own depth-1 passes of
+two-layer REs and registers the depth-2 choice one cycle ahead, in one copy
+for each table read and one for every 16 lanes, so that no copy drives more
+than about a thousand pins. The slot and ordering of the slice tables are
+copied the same way. The slice tables and the sliced levels load in every
+cycle without an enable, because the depth-2 pass reads them in the cycle
+after they are formed.
+
+At 256-QAM with two layers the sweep issues a pass in every cycle, which is
+4 cycles per RE. The REs retire in a pattern that repeats every three REs
+(gaps of 5, 2 and 5 cycles at 256 lanes), so a rate measured over a window
+of REs should span a multiple of three.
 
 Trellis search
 --------------
