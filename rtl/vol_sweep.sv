@@ -82,15 +82,21 @@ module vol_sweep
     logic [1:0][Thresholds-1:0][ZW-1:0]   threshold;
   } slice_set_t;
 
-  // One RE between its start and its last pass
+  // Lane slot header of one RE between its start and its last pass
   typedef struct packed {
     logic two_layers;
     vol_mod_e modulation;
     logic [PassW-1:0] last_pass;
     vol_llr_ctx_t ctx;
-    order_tab_t [1:0] order;
-    logic [1:0][1:0][MaxLevels-1:0][MetricW-1:0] cost;
   } slot_t;
+
+  // Lane slot part of one ordering: its tables, the costs of the layer of the
+  // same index and its slice tables
+  typedef struct packed {
+    order_tab_t tab;
+    logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;
+    slice_set_t slice;
+  } part_t;
 
   // Depth-1 pass of a two-layer RE on its way through the lanes
   typedef struct packed {
@@ -112,15 +118,9 @@ module vol_sweep
     slice_set_t set;
   } slice_tab_t;
 
-  // Words of one lane slot
-  typedef struct packed {
-    slot_t slot;
-    slice_set_t [1:0] slice;
-  } store_t;
-
-  localparam int unsigned StoreW = $bits(store_t);
-  localparam int unsigned StoreBankW = 512;
-  localparam int unsigned StoreBanks = (StoreW + StoreBankW - 1) / StoreBankW;
+  localparam int unsigned PartW = $bits(part_t);
+  localparam int unsigned PartBankW = 512;
+  localparam int unsigned PartBanks = (PartW + PartBankW - 1) / PartBankW;
 
   // Copies of the depth-2 choice: one per table read, then one per lane group
   localparam int unsigned ReadHead = 0;
@@ -178,11 +178,25 @@ module vol_sweep
     return table_out;
   endfunction
 
-  // Build the slot and slice tables of an RE from its record and store words
+  // Build the slot header of an RE from its record
   // verilator lint_off UNUSEDSIGNAL
-  function automatic void build_slot(input vol_re_cost_t re, input line_word_t [1:0] line,
-                                     input slice_word_t [1:0] threshold, output slot_t slot,
-                                     output slice_set_t [1:0] slice);
+  function automatic slot_t build_slot(vol_re_cost_t re);
+    slot_t slot;
+    slot.two_layers   = re.re.tok.job.nt == 3'd2;
+    slot.modulation   = re.re.tok.job.modulation;
+    slot.last_pass    = PassLast[re.re.tok.job.modulation];
+    slot.ctx.tok      = re.re.tok;
+    slot.ctx.clip     = re.re.clip;
+    slot.ctx.poisoned = re.re.poisoned;
+    slot.ctx.erase    = re.erase;
+    slot.ctx.k_out    = re.k_out;
+    return slot;
+  endfunction
+
+  // Build the tables of one ordering from the record and its store words
+  function automatic part_t build_part(vol_re_cost_t re, logic order, line_word_t line,
+                                       slice_word_t threshold);
+    part_t part;
     vol_mod_e modulation;
     wide_tab_t ltab1;
     wide_tab_t ltab2;
@@ -192,39 +206,29 @@ module vol_sweep
     wide_tab_t ztab_re;
     wide_tab_t ztab_im;
     wide_t dfe_re;
-    modulation        = re.re.tok.job.modulation;
-    slot.two_layers   = re.re.tok.job.nt == 3'd2;
-    slot.modulation   = modulation;
-    slot.last_pass    = PassLast[modulation];
-    slot.ctx.tok      = re.re.tok;
-    slot.ctx.clip     = re.re.clip;
-    slot.ctx.poisoned = re.re.poisoned;
-    slot.ctx.erase    = re.erase;
-    slot.ctx.k_out    = re.k_out;
-    slot.cost[0]      = line[0].cost;
-    slot.cost[1]      = line[1].cost;
-    for (int t = 0; t < 2; t++) begin
-      ltab1 = level_table('0, wide_t'($signed(line[t].diag[0])), 1'b0, modulation);
-      ltab2 = level_table('0, wide_t'($signed(line[t].diag[1])), 1'b0, modulation);
-      l21_re = level_table('0, wide_t'($signed(line[t].l21[0])), 1'b0, modulation);
-      l21_im = level_table('0, wide_t'($signed(line[t].l21[1])), 1'b0, modulation);
-      dfe_im = level_table('0, wide_t'($signed(line[t].dfe[1])), 1'b0, modulation);
-      dfe_re = wide_t'($signed(line[t].dfe[0]));
-      ztab_re = level_table(wide_t'($signed(re.z0[t][0])), dfe_re, 1'b1, modulation);
-      ztab_im = level_table(wide_t'($signed(re.z0[t][1])), dfe_re, 1'b1, modulation);
-      slot.order[t].c1 = re.c[t][0];
-      slot.order[t].c2 = re.c[t][1];
-      slice[t].threshold = threshold[t];
-      for (int j = 0; j < MaxLevels; j++) begin
-        slot.order[t].ltab1[j]  = ltab1[j][ProdW-1:0];
-        slot.order[t].ltab2[j]  = ltab2[j][ProdW-1:0];
-        slot.order[t].l21_re[j] = l21_re[j][ProdW-1:0];
-        slot.order[t].l21_im[j] = l21_im[j][ProdW-1:0];
-        slice[t].dfe_im[j]      = dfe_im[j][DfeProdW-1:0];
-        slice[t].ztab[0][j]     = ztab_re[j][ZTabW-1:0];
-        slice[t].ztab[1][j]     = ztab_im[j][ZTabW-1:0];
-      end
+    modulation = re.re.tok.job.modulation;
+    ltab1 = level_table('0, wide_t'($signed(line.diag[0])), 1'b0, modulation);
+    ltab2 = level_table('0, wide_t'($signed(line.diag[1])), 1'b0, modulation);
+    l21_re = level_table('0, wide_t'($signed(line.l21[0])), 1'b0, modulation);
+    l21_im = level_table('0, wide_t'($signed(line.l21[1])), 1'b0, modulation);
+    dfe_im = level_table('0, wide_t'($signed(line.dfe[1])), 1'b0, modulation);
+    dfe_re = wide_t'($signed(line.dfe[0]));
+    ztab_re = level_table(wide_t'($signed(re.z0[order][0])), dfe_re, 1'b1, modulation);
+    ztab_im = level_table(wide_t'($signed(re.z0[order][1])), dfe_re, 1'b1, modulation);
+    part.tab.c1 = re.c[order][0];
+    part.tab.c2 = re.c[order][1];
+    part.cost = line.cost;
+    part.slice.threshold = threshold;
+    for (int j = 0; j < MaxLevels; j++) begin
+      part.tab.ltab1[j]     = ltab1[j][ProdW-1:0];
+      part.tab.ltab2[j]     = ltab2[j][ProdW-1:0];
+      part.tab.l21_re[j]    = l21_re[j][ProdW-1:0];
+      part.tab.l21_im[j]    = l21_im[j][ProdW-1:0];
+      part.slice.dfe_im[j]  = dfe_im[j][DfeProdW-1:0];
+      part.slice.ztab[0][j] = ztab_re[j][ZTabW-1:0];
+      part.slice.ztab[1][j] = ztab_im[j][ZTabW-1:0];
     end
+    return part;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -254,11 +258,11 @@ module vol_sweep
     return level;
   endfunction
 
-  store_t [SlotCount-1:0] store_q;
-  store_t store_new;
   slot_t [SlotCount-1:0] slot_q;
-  slice_set_t [SlotCount-1:0][1:0] slot_slice_q;
-  (* keep *) logic [SlotCount-1:0][StoreBanks-1:0] write_sel_q;
+  part_t [SlotCount-1:0][1:0] part_q;
+  part_t part_new;
+  (* keep *) logic [SlotCount-1:0] write_head_q;
+  (* keep *) logic [SlotCount-1:0][1:0][PartBanks-1:0] write_sel_q;
   logic [SlotW-1:0] write_ptr_q;
   logic [SlotW-1:0] issue_ptr_q;
   logic [SlotCountW-1:0] slot_count_q;
@@ -280,10 +284,7 @@ module vol_sweep
   logic [SlotW-1:0] sel_slot;
   logic sel_order;
   logic [PassW-1:0] sel_pass;
-  // The tables of the chosen slot are read through their own copies of the choice
-  // verilator lint_off UNUSEDSIGNAL
   slot_t sel;
-  // verilator lint_on UNUSEDSIGNAL
   logic [1:0][CW-1:0] sel_c;
   logic [MaxLevels-1:0][ProdW-1:0] sel_ltab;
   logic [MaxLevels-1:0][ProdW-1:0] sel_l21_re;
@@ -313,60 +314,78 @@ module vol_sweep
   // ---------------------------------------------------------------------------
 
   line_word_t line_wdata;
-  line_word_t [1:0] line_rdata;
-  slice_word_t [1:0] slice_rdata;
-  logic store_read_q;
-  logic [TabSlotW-1:0] store_slot_q;
+  line_word_t line_rdata;
+  slice_word_t slice_rdata;
+  logic fetch_q;
+  logic [TabSlotW-1:0] fetch_slot_q;
+  logic fetch_order_q;
+  logic first_done_q;
+  logic fetch_match;
+  logic fetch_order;
+  logic first_write;
   logic store_match;
 
   assign line_wdata.cost = tab_i.cost;
   assign line_wdata.diag = tab_i.diag;
-  assign line_wdata.l21  = tab_i.fac[0][0];
-  assign line_wdata.dfe  = tab_i.dfe;
+  assign line_wdata.l21 = tab_i.fac[0][0];
+  assign line_wdata.dfe = tab_i.dfe;
 
-  // Read the slot of the waiting record every cycle, and accept it once the words
-  // of its own slot are out
+  // Read the waiting record's words one ordering per cycle
+  // The first ordering's words go into the free lane slot as they come out, and the
+  // record is accepted with the second ordering's words, so the store needs one word of
+  // each kind per cycle. The first ordering may also go into the slot whose last pass
+  // leaves in the same cycle, because that pass reads the slot before the write.
+  assign fetch_match = fetch_q && (fetch_slot_q == re_i.slot);
+  assign first_write = re_valid_i && !first_done_q && fetch_match && !fetch_order_q &&
+      ((32'(slot_count_q) < SlotCount) || release_slot);
+  assign fetch_order = first_done_q || first_write;
+  assign store_match = first_done_q && fetch_match && fetch_order_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_read_q <= 1'b0;
+      fetch_q      <= 1'b0;
+      first_done_q <= 1'b0;
     end else begin
-      store_read_q <= re_valid_i && !accept;
+      fetch_q <= re_valid_i && !accept;
+      if (accept) begin
+        first_done_q <= 1'b0;
+      end else if (first_write) begin
+        first_done_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    store_slot_q <= re_i.slot;
+    fetch_slot_q  <= re_i.slot;
+    fetch_order_q <= fetch_order;
   end
 
-  assign store_match = store_read_q && (store_slot_q == re_i.slot);
+  // Keep the lines and the slice items of both orderings, one word per slot and ordering
+  vol_ram_1r1w #(
+      .Width($bits(line_word_t)),
+      .Depth(2 * TabSlots)
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (tab_valid_i && tab_i.index[TabIndexW-1:1] == '0),
+      .waddr_i({StorePtrW'(tab_i.slot), tab_i.index[0]}),
+      .wdata_i(line_wdata),
+      .re_i   (re_valid_i),
+      .raddr_i({StorePtrW'(re_i.slot), fetch_order}),
+      .rdata_o(line_rdata)
+  );
 
-  for (genvar order = 0; order < 2; order++) begin : g_line_bank
-    vol_ram_1r1w #(
-        .Width($bits(line_word_t)),
-        .Depth(TabSlots)
-    ) u_line_ram (
-        .clk_i  (clk_i),
-        .we_i   (tab_valid_i && tab_i.index == TabIndexW'(order)),
-        .waddr_i(StorePtrW'(tab_i.slot)),
-        .wdata_i(line_wdata),
-        .re_i   (re_valid_i),
-        .raddr_i(StorePtrW'(re_i.slot)),
-        .rdata_o(line_rdata[order])
-    );
-
-    vol_ram_1r1w #(
-        .Width($bits(slice_word_t)),
-        .Depth(TabSlots)
-    ) u_slice_ram (
-        .clk_i  (clk_i),
-        .we_i   (slc_valid_i && slc_i.order == 1'(order)),
-        .waddr_i(StorePtrW'(slc_i.slot)),
-        .wdata_i(slc_i.threshold),
-        .re_i   (re_valid_i),
-        .raddr_i(StorePtrW'(re_i.slot)),
-        .rdata_o(slice_rdata[order])
-    );
-  end
+  vol_ram_1r1w #(
+      .Width($bits(slice_word_t)),
+      .Depth(2 * TabSlots)
+  ) u_slice_ram (
+      .clk_i  (clk_i),
+      .we_i   (slc_valid_i),
+      .waddr_i({StorePtrW'(slc_i.slot), slc_i.order}),
+      .wdata_i(slc_i.threshold),
+      .re_i   (re_valid_i),
+      .raddr_i({StorePtrW'(re_i.slot), fetch_order}),
+      .rdata_o(slice_rdata)
+  );
 
   // Free the store slot once its words are in a lane slot
   assign free_o = accept;
@@ -382,25 +401,30 @@ module vol_sweep
   assign accept = re_valid_i && re_ready_o;
 
   always_comb begin
-    build_slot(re_i, line_rdata, slice_rdata, store_new.slot, store_new.slice);
+    part_new = build_part(re_i, fetch_order_q, line_rdata, slice_rdata);
   end
 
-  // Write a slot bank by bank, each bank with its own copy of the write select
+  // Write a slot part bank by bank, each bank with its own copy of the write select
   // The copies keep every write enable under a thousand pins. The attribute stops
   // synthesis from joining them again.
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_slot
-    for (genvar bank = 0; bank < StoreBanks; bank++) begin : g_bank
-      localparam int unsigned Low = bank * StoreBankW;
-      localparam int unsigned High = (Low + StoreBankW < StoreW) ? Low + StoreBankW : StoreW;
-      always_ff @(posedge clk_i) begin
-        if (accept && write_sel_q[slot][bank]) begin
-          store_q[slot][High-1:Low] <= store_new[High-1:Low];
-        end
+    always_ff @(posedge clk_i) begin
+      if (accept && write_head_q[slot]) begin
+        slot_q[slot] <= build_slot(re_i);
       end
     end
 
-    assign slot_q[slot]       = store_q[slot].slot;
-    assign slot_slice_q[slot] = store_q[slot].slice;
+    for (genvar order = 0; order < 2; order++) begin : g_part
+      for (genvar bank = 0; bank < PartBanks; bank++) begin : g_bank
+        localparam int unsigned Low = bank * PartBankW;
+        localparam int unsigned High = (Low + PartBankW < PartW) ? Low + PartBankW : PartW;
+        always_ff @(posedge clk_i) begin
+          if ((order == 0 ? first_write : accept) && write_sel_q[slot][order][bank]) begin
+            part_q[slot][order][High-1:Low] <= part_new[High-1:Low];
+          end
+        end
+      end
+    end
   end
 
   // Choose the pass of this cycle
@@ -423,13 +447,13 @@ module vol_sweep
   assign sel_pass = issue_d2 ? res_pass_i.pass : issue_pass_q;
   assign sel = slot_q[sel_slot];
 
-  assign sel_c = d2_q[ReadLtab] ? slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].c2 :
-      slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].c1;
-  assign sel_ltab = d2_q[ReadLtab] ? slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].ltab2 :
-      slot_q[read_slot[ReadLtab]].order[read_order[ReadLtab]].ltab1;
-  assign sel_l21_re = slot_q[read_slot[ReadL21Re]].order[read_order[ReadL21Re]].l21_re;
-  assign sel_l21_im = slot_q[read_slot[ReadL21Im]].order[read_order[ReadL21Im]].l21_im;
-  assign sel_cost = slot_q[read_slot[ReadCost]].cost[d2_q[ReadCost]^read_order[ReadCost]];
+  assign sel_c = d2_q[ReadLtab] ? part_q[read_slot[ReadLtab]][read_order[ReadLtab]].tab.c2 :
+      part_q[read_slot[ReadLtab]][read_order[ReadLtab]].tab.c1;
+  assign sel_ltab = d2_q[ReadLtab] ? part_q[read_slot[ReadLtab]][read_order[ReadLtab]].tab.ltab2 :
+      part_q[read_slot[ReadLtab]][read_order[ReadLtab]].tab.ltab1;
+  assign sel_l21_re = part_q[read_slot[ReadL21Re]][read_order[ReadL21Re]].tab.l21_re;
+  assign sel_l21_im = part_q[read_slot[ReadL21Im]][read_order[ReadL21Im]].tab.l21_im;
+  assign sel_cost = part_q[read_slot[ReadCost]][d2_q[ReadCost]^read_order[ReadCost]].cost;
 
   assign last_of_depth = sel_pass == sel.last_pass;
   assign last_order = sel_order == sel.two_layers;
@@ -490,10 +514,10 @@ module vol_sweep
   end
 
   // Load the slice tables every cycle, since the slice reads them one cycle after a head
-  assign head_set.dfe_im = slot_slice_q[pick_q[0].slot][pick_q[0].order].dfe_im;
-  assign head_set.ztab[0] = slot_slice_q[pick_q[1].slot][pick_q[1].order].ztab[0];
-  assign head_set.ztab[1] = slot_slice_q[pick_q[2].slot][pick_q[2].order].ztab[1];
-  assign head_set.threshold = slot_slice_q[pick_q[3].slot][pick_q[3].order].threshold;
+  assign head_set.dfe_im = part_q[pick_q[0].slot][pick_q[0].order].slice.dfe_im;
+  assign head_set.ztab[0] = part_q[pick_q[1].slot][pick_q[1].order].slice.ztab[0];
+  assign head_set.ztab[1] = part_q[pick_q[2].slot][pick_q[2].order].slice.ztab[1];
+  assign head_set.threshold = part_q[pick_q[3].slot][pick_q[3].order].slice.threshold;
 
   always_comb begin
     for (int j = 0; j < Thresholds; j++) begin
@@ -596,7 +620,8 @@ module vol_sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q   <= '0;
-      write_sel_q   <= (SlotCount * StoreBanks)'({StoreBanks{1'b1}});
+      write_head_q  <= SlotCount'(1);
+      write_sel_q   <= (SlotCount * 2 * PartBanks)'({(2 * PartBanks) {1'b1}});
       issue_ptr_q   <= '0;
       slot_count_q  <= '0;
       start_count_q <= '0;
@@ -609,7 +634,8 @@ module vol_sweep
         write_ptr_q  <= next_slot(write_ptr_q);
         flight_two_q <= re_two_layers;
         for (int slot = 0; slot < SlotCount; slot++) begin
-          write_sel_q[slot] <= {StoreBanks{next_slot(write_ptr_q) == SlotW'(slot)}};
+          write_head_q[slot] <= next_slot(write_ptr_q) == SlotW'(slot);
+          write_sel_q[slot]  <= {(2 * PartBanks) {next_slot(write_ptr_q) == SlotW'(slot)}};
         end
       end
       if (issue_d1) begin
@@ -705,7 +731,8 @@ module vol_sweep
   always_comb begin
     write_sel_match = 1'b1;
     for (int slot = 0; slot < SlotCount; slot++) begin
-      write_sel_match &= write_sel_q[slot] == {StoreBanks{write_ptr_q == SlotW'(slot)}};
+      write_sel_match &= write_head_q[slot] == (write_ptr_q == SlotW'(slot)) &&
+          write_sel_q[slot] == {(2 * PartBanks) {write_ptr_q == SlotW'(slot)}};
     end
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_sel_match)
@@ -735,21 +762,19 @@ module vol_sweep
   else $error("vol_sweep: depth-2 pass without its slice");
 
   // Thresholds in use are non-decreasing
-  function automatic logic thresholds_ordered(slice_word_t [1:0] slice, vol_mod_e modulation);
+  function automatic logic thresholds_ordered(slice_word_t slice, vol_mod_e modulation);
     logic ordered;
     logic [4:0] levels;
     logic signed [ZW-1:0] lower;
     logic signed [ZW-1:0] upper;
     ordered = 1'b1;
     levels  = levels_per_axis(modulation);
-    for (int t = 0; t < SliceOrders; t++) begin
-      for (int axis = 0; axis < 2; axis++) begin
-        for (int j = 1; j < Thresholds; j++) begin
-          lower = slice[t][axis][j-1];
-          upper = slice[t][axis][j];
-          if (5'(j + 1) < levels && upper < lower) begin
-            ordered = 1'b0;
-          end
+    for (int axis = 0; axis < 2; axis++) begin
+      for (int j = 1; j < Thresholds; j++) begin
+        lower = slice[axis][j-1];
+        upper = slice[axis][j];
+        if (5'(j + 1) < levels && upper < lower) begin
+          ordered = 1'b0;
         end
       end
     end
@@ -759,8 +784,18 @@ module vol_sweep
   logic re_ordered;
   assign re_ordered = thresholds_ordered(slice_rdata, re_i.re.tok.job.modulation);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && re_two_layers |-> re_ordered)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (first_write || accept) && re_two_layers
+                   |-> re_ordered)
   else $error("vol_sweep: slice thresholds out of order");
+
+  // Slots are released in ring order, so a full ring frees the slot of the next write
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_slot && 32'(slot_count_q) ==
+                   SlotCount |-> sel_slot == write_ptr_q)
+  else $error("vol_sweep: slot released out of ring order");
+
+  // The first ordering's part is in the lane slot before the record is accepted
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> first_done_q && fetch_order_q)
+  else $error("vol_sweep: record accepted before its first ordering");
 
   // Every delivery matches an RE in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni) delivered |-> flight_q != '0)
