@@ -162,8 +162,9 @@ RE and is not made up later.
 The trellis drive writes the targets of every ordering and depth from the
 record into a per-context memory when it takes the RE. The pivots, the
 partial sum factors and the costs are already in their memories by then. The
-sweep reads the store slot of the waiting record one cycle before it takes
-it, and builds its lane slot from the store words and the record. When you
+sweep reads the store slot of the waiting record one ordering per cycle and
+builds its lane slot from the store words and the record (see Sweep
+schedule). When you
 add a table that the lanes read on every pass, give it a line and a store
 word rather than a field of the record.
 
@@ -1315,9 +1316,18 @@ the nearest level and clamps it. A tie (``T_j = z``) takes the higher level.
 Sweep schedule
 ~~~~~~~~~~~~~~
 
-``vol_sweep`` holds two REs in lane slots, each with its tables and the slice
-tables of both orderings. A slot is written when its RE is accepted, in banks
-of 512 bits, and each bank has its own registered copy of the write select.
+``vol_sweep`` keeps the table lines and the slice items of its eight store
+slots in two RAMs of 16 words, one word per store slot and ordering (780 bits
+each). It holds two REs in lane slots, each with a header and, per ordering,
+the level tables, the costs of the layer of the same index and the slice
+tables. A waiting record's store slot is read one ordering per cycle. The
+first ordering's words are built into the free lane slot as they come out,
+and the record is accepted with the second ordering's words. The first
+ordering may go into the lane slot whose last pass leaves in the same cycle,
+because that pass reads the slot before the write. A lane slot is written in
+banks of 512 bits, and each bank has its own registered copy of the write
+select.
+
 In every cycle the sweep issues one pass. A depth-1 result of a two-layer RE
 returns three cycles after its pass and starts the depth-2 pass of the same
 ordering at once. Any other cycle takes the next depth-1 pass of the oldest
@@ -1330,9 +1340,10 @@ cycle without an enable, because the depth-2 pass reads them in the cycle
 after they are formed.
 
 At 256-QAM with two layers the sweep issues a pass in every cycle, which is
-4 cycles per RE. The REs retire in a pattern that repeats every three REs
-(gaps of 5, 2 and 5 cycles at 256 lanes), so a rate measured over a window
-of REs should span a multiple of three.
+4 cycles per RE at 256 lanes. The REs retire in a pattern that repeats every
+three REs, so a rate measured over a window of REs should span a multiple of
+three. An RE takes at least three cycles from the store, so single-layer REs
+run at 3 cycles per RE at 256 lanes (``tb_lanes``), inside the RE slot of 4.
 
 Trellis search
 --------------
