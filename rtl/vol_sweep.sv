@@ -131,6 +131,7 @@ module vol_sweep
   localparam int unsigned ReadCopies = 5;
   localparam int unsigned D2Copies = ReadCopies + Groups;
   localparam int unsigned PickCopies = 4;
+  localparam int unsigned ModCopies = 4;
 
   // Last pass index of a depth per modulation
   function automatic pass_tab_t last_pass_table();
@@ -195,9 +196,9 @@ module vol_sweep
 
   // Build the tables of one ordering from the record and its store words
   function automatic part_t build_part(vol_re_cost_t re, logic order, line_word_t line,
-                                       slice_word_t threshold);
+                                       slice_word_t threshold,
+                                       vol_mod_e [ModCopies-1:0] modulation);
     part_t part;
-    vol_mod_e modulation;
     wide_tab_t ltab1;
     wide_tab_t ltab2;
     wide_tab_t l21_re;
@@ -206,15 +207,14 @@ module vol_sweep
     wide_tab_t ztab_re;
     wide_tab_t ztab_im;
     wide_t dfe_re;
-    modulation = re.re.tok.job.modulation;
-    ltab1 = level_table('0, wide_t'($signed(line.diag[0])), 1'b0, modulation);
-    ltab2 = level_table('0, wide_t'($signed(line.diag[1])), 1'b0, modulation);
-    l21_re = level_table('0, wide_t'($signed(line.l21[0])), 1'b0, modulation);
-    l21_im = level_table('0, wide_t'($signed(line.l21[1])), 1'b0, modulation);
-    dfe_im = level_table('0, wide_t'($signed(line.dfe[1])), 1'b0, modulation);
+    ltab1 = level_table('0, wide_t'($signed(line.diag[0])), 1'b0, modulation[0]);
+    ltab2 = level_table('0, wide_t'($signed(line.diag[1])), 1'b0, modulation[0]);
+    l21_re = level_table('0, wide_t'($signed(line.l21[0])), 1'b0, modulation[1]);
+    l21_im = level_table('0, wide_t'($signed(line.l21[1])), 1'b0, modulation[1]);
+    dfe_im = level_table('0, wide_t'($signed(line.dfe[1])), 1'b0, modulation[2]);
     dfe_re = wide_t'($signed(line.dfe[0]));
-    ztab_re = level_table(wide_t'($signed(re.z0[order][0])), dfe_re, 1'b1, modulation);
-    ztab_im = level_table(wide_t'($signed(re.z0[order][1])), dfe_re, 1'b1, modulation);
+    ztab_re = level_table(wide_t'($signed(re.z0[order][0])), dfe_re, 1'b1, modulation[3]);
+    ztab_im = level_table(wide_t'($signed(re.z0[order][1])), dfe_re, 1'b1, modulation[3]);
     part.tab.c1 = re.c[order][0];
     part.tab.c2 = re.c[order][1];
     part.cost = line.cost;
@@ -324,6 +324,7 @@ module vol_sweep
   logic fetch_order;
   logic first_write;
   logic store_match;
+  (* keep *) vol_mod_e [ModCopies-1:0] mod_q;
 
   assign line_wdata.cost = tab_i.cost;
   assign line_wdata.diag = tab_i.diag;
@@ -355,9 +356,14 @@ module vol_sweep
     end
   end
 
+  // Copy the modulation for each pair of level tables
+  // A record waits at least one cycle before its words are built, so the copies already
+  // hold its modulation. They keep the table selects under a thousand pins each, and the
+  // attribute stops synthesis from joining them again.
   always_ff @(posedge clk_i) begin
     fetch_slot_q  <= re_i.slot;
     fetch_order_q <= fetch_order;
+    mod_q         <= {ModCopies{re_i.re.tok.job.modulation}};
   end
 
   // Keep the lines and the slice items of both orderings, one word per slot and ordering
@@ -401,7 +407,7 @@ module vol_sweep
   assign accept = re_valid_i && re_ready_o;
 
   always_comb begin
-    part_new = build_part(re_i, fetch_order_q, line_rdata, slice_rdata);
+    part_new = build_part(re_i, fetch_order_q, line_rdata, slice_rdata, mod_q);
   end
 
   // Write a slot part bank by bank, each bank with its own copy of the write select
@@ -792,6 +798,11 @@ module vol_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_slot && 32'(slot_count_q) ==
                    SlotCount |-> sel_slot == write_ptr_q)
   else $error("vol_sweep: slot released out of ring order");
+
+  // The copies of the modulation hold the record's own when its words are built
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_write || accept |->
+                   mod_q == {ModCopies{re_i.re.tok.job.modulation}})
+  else $error("vol_sweep: a copy of the modulation differs from the record");
 
   // The first ordering's part is in the lane slot before the record is accepted
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> first_done_q && fetch_order_q)
