@@ -1642,25 +1642,26 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +11
      - -289
    * - ``vol_sweep``
-     - 479,399
-     - 45,552
-     - 68
-     - 67,823
-     - +5
-     - -231
+     - 424,082
+     - 22,584
+     - 34
+     - 56,333
+     - +28
+     - -264
    * - ``vol_trellis``
-     - 1,412,510
-     - 178,741
-     - 124
-     - 231,347
-     - +15
-     - -189
+     - 1,367,144
+     - 155,396
+     - 118
+     - 224,839
+     - +5
+     - -181
 
-The units add up to 426,791 registers. ``vol_mf`` and ``vol_chol`` were
-synthesized after their stores moved into RAM wrappers, the other units on the
-merged RTL just before, and ``vol_trellis`` and ``vol_llr`` before the
-depth-first step issue and the fixed job end reached them, which changed
-neither unit's storage. Before the per-RE records changed, the full design had
+The units add up to 380,478 registers. ``vol_sweep`` and ``vol_trellis`` were
+synthesized after their lane inputs were cut to one register and the sweep's
+stores were reorganized, ``vol_mf`` and ``vol_chol`` after their stores moved
+into RAM wrappers, the other units on the merged RTL just before, and
+``vol_llr`` before the depth-first step issue and the fixed job end reached
+it, which changed none of its storage. Before the per-RE records changed, the full design had
 552,331 registers (``make synth``). With the new records, and before the
 factor ring's stores moved into RAM wrappers, it had 3,057,662 cells, 472,146
 registers and 313 macros, and met 3,125 ps by the layout estimate with 26 ps to
@@ -1668,7 +1669,12 @@ spare and missed by 410 ps with ideal clocks (``make synth``).
 
 The latest path of ``vol_chol`` runs from the ring pointer through the Gram
 slot select and the permutation to ``s1_col_q``, by both figures. With ideal
-clocks the unbuffered fan-out of the pointer dominates it. In ``vol_trellis``
+clocks the unbuffered fan-out of the pointer dominates it. The latest path of
+``vol_sweep`` with ideal clocks is the slice, from ``slice_q`` through the
+add of the feedback term and the threshold compares into ``level2_q``, and by
+the layout estimate it runs from the returning pass header through the table
+select to the lane inputs. No net of ``vol_sweep`` drives more than 1,446
+pins (the copies of the depth-2 choice). In ``vol_trellis``
 the registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
@@ -1682,12 +1688,13 @@ the registers divide as follows.
      - ``m3_product_q`` (7,168), five part and sum stages of 3,968 each
    * - ``u_lanes``
      - 45,930
-     - lane inputs ``lane_q`` (22,272), errors (7,680), base metrics
-       (5,632), metrics (5,120), pass tables ``tab_q`` (4,640)
+     - lane inputs ``lane_q`` (22,272, the only register of them), errors
+       (7,680), base metrics (5,632), metrics (5,120), pass tables ``tab_q``
+       (4,640)
    * - ``u_drive``
-     - 36,157
-     - lane inputs ``lane_q`` (22,272), ``pos_q`` (3,221), ``set_buf_q``
-       (2,192)
+     - 12,812
+     - lane positions ``pos_q`` (3,123), ``set_buf_q`` (2,192), LLR
+       contexts (1,488)
    * - ``u_select``
      - 21,109
      - merge tree data (18,704)
@@ -1701,10 +1708,12 @@ the registers divide as follows.
      - 1,235
      - side pipeline, copies of the lane owner and of the modulation
 
-The lanes, the selection tree, the partial sum update and the last depth
-drive no net wider than 905 pins (``stage1_step_q`` of the last depth, the
-modulation select of its second fold). The wider nets of the unit are set by
-the step buffers of ``vol_trellis_drive`` (see ``doc/known_issues.rst``).
+Apart from the reset, no net of ``vol_trellis`` drives more than 1,280 pins
+(the load enable copies ``load_q`` of the drive's slot buffers), counted
+through buffers and inverters. The macros of the unit are the survivor sets
+of the drive (35 of 128x64) and of the partial sum update (49 of 128x64), the
+update's factors (9 of 128x64), the drive's costs (10 of 64x64), targets (14
+of 64x64) and pivots (1 of 128x64).
 
 Departures from the plan
 ------------------------
