@@ -160,8 +160,9 @@ RE and is not made up later.
 The trellis drive writes the targets of every ordering and depth from the
 record into a per-context memory when it takes the RE. The pivots, the
 partial sum factors and the costs are already in their memories by then. The
-sweep reads the store slot of the waiting record one cycle before it takes
-it, and builds its lane slot from the store words and the record. When you
+sweep reads the store slot of the waiting record one ordering per cycle and
+builds its lane slot from the store words and the record (see Sweep
+schedule). When you
 add a table that the lanes read on every pass, give it a line and a store
 word rather than a field of the record.
 
@@ -1351,11 +1352,25 @@ because every other term only adds.
 A lane takes three cycles (``LaneLatency``). The first registers the lane
 input beside the pass tables, the second forms the saturated residuals and the
 parent plus costs, and the third squares, sums, rounds and saturates. The
-tables ``c``, ``ltab`` and the costs are registered once for every 64 lanes,
-and every lane has its own register of the lane owner (sweep or search), so
-that no table bit or owner flag drives more than a few hundred pins. The
-selection tree, the last-depth folds and the partial sum update copy their
-step fields and valid flags the same way.
+sweep and the trellis drive present a pass, its tables and the lane inputs
+from logic, and the lane owner (sweep or search) selects between them in
+front of the lanes. The lane input register behind that select is the only
+register of the lane inputs, so a pass returns its metrics three cycles after
+it leaves its unit. The tables ``c``, ``ltab`` and the costs are registered
+once for every 64 lanes, and every lane has its own register of the lane
+owner, so that no table bit or owner flag drives more than a few hundred
+pins. The selection tree, the last-depth folds and the partial sum update
+copy their step fields and valid flags the same way.
+
+The trellis drive prepares a pass in four stages: the step choice, the reads
+of the context memories, the level table with the survivor slots and lane
+positions, and the slot select of every lane, which goes to the lanes from
+logic. The buffers of the memory words load in every cycle, because the next
+stage reads them only in the cycle after a first pass. That stage registers
+its load enable in four copies (level table and target, costs, and each half
+of the slots) and the placement of the pass (pass index, last depth,
+modulation, ``u`` and the slot count) once for every 16 lanes, so that none
+of these bits drives more than about a thousand pins.
 
 Exact mode
 ----------
@@ -1396,6 +1411,38 @@ table (the ``prior`` term of the cost rule, 0 when ``APRIORI_EN = 0``) and
 with ``RK[k] = round(65536 / k)`` for ``k = 1 .. 15``. Without a priori input
 every ``T_j`` is the midpoint ``(a_j - 1) 1024``, so the slice rounds ``z`` to
 the nearest level and clamps it. A tie (``T_j = z``) takes the higher level.
+
+Sweep schedule
+~~~~~~~~~~~~~~
+
+``vol_sweep`` keeps the table lines and the slice items of its eight store
+slots in two RAMs of 16 words, one word per store slot and ordering (780 bits
+each). It holds two REs in lane slots, each with a header and, per ordering,
+the level tables, the costs of the layer of the same index and the slice
+tables. A waiting record's store slot is read one ordering per cycle. The
+first ordering's words are built into the free lane slot as they come out,
+and the record is accepted with the second ordering's words. The first
+ordering may go into the lane slot whose last pass leaves in the same cycle,
+because that pass reads the slot before the write. A lane slot is written in
+banks of 512 bits, and each bank has its own registered copy of the write
+select.
+
+In every cycle the sweep issues one pass. A depth-1 result of a two-layer RE
+returns three cycles after its pass and starts the depth-2 pass of the same
+ordering at once. Any other cycle takes the next depth-1 pass of the oldest
+slot that still has one. The sweep follows its own depth-1 passes of
+two-layer REs and registers the depth-2 choice one cycle ahead, in one copy
+for each table read and one for every 16 lanes, so that no copy drives more
+than about a thousand pins. The slot and ordering of the slice tables are
+copied the same way. The slice tables and the sliced levels load in every
+cycle without an enable, because the depth-2 pass reads them in the cycle
+after they are formed.
+
+At 256-QAM with two layers the sweep issues a pass in every cycle, which is
+4 cycles per RE at 256 lanes. The REs retire in a pattern that repeats every
+three REs, so a rate measured over a window of REs should span a multiple of
+three. An RE takes at least three cycles from the store, so single-layer REs
+run at 3 cycles per RE at 256 lanes (``tb_lanes``), inside the RE slot of 4.
 
 Trellis search
 --------------
@@ -1773,28 +1820,26 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +15
      - -270
    * - ``vol_sweep``
-     - 479,399
-     - 45,552
-     - 68
-     - 67,823
-     - +5
-     - -231
+     - 424,082
+     - 22,584
+     - 34
+     - 56,333
+     - +28
+     - -264
    * - ``vol_trellis``
-     - 1,412,510
-     - 178,741
-     - 124
-     - 231,347
-     - +15
-     - -189
+     - 1,367,144
+     - 155,396
+     - 118
+     - 224,839
+     - +5
+     - -181
 
-The units add up to 420,520 registers. ``vol_mf`` and ``vol_chol`` were
-synthesized after their stores moved into RAM wrappers, ``vol_llr`` after its
-stores and wide controls were reorganized (see Stores and wide controls), the
-other units on the merged RTL just before, and ``vol_trellis`` before the
-depth-first step issue and the fixed job end reached it, which did not change
-its storage. Before its reorganization, ``vol_llr`` had 290,227 cells, 51,135
-registers, 14 ``fakeregfile_32x46`` macros and 41,758 um2, and its slacks were
-+11 ps and -289 ps (``make synth-units``). Before the per-RE records changed, the full design had
+The units add up to 380,478 registers. ``vol_sweep`` and ``vol_trellis`` were
+synthesized after their lane inputs were cut to one register and the sweep's
+stores were reorganized, ``vol_mf`` and ``vol_chol`` after their stores moved
+into RAM wrappers, the other units on the merged RTL just before, and
+``vol_llr`` before the depth-first step issue and the fixed job end reached
+it, which changed none of its storage. Before the per-RE records changed, the full design had
 552,331 registers (``make synth``). With the new records, and before the
 factor ring's stores moved into RAM wrappers, it had 3,057,662 cells, 472,146
 registers and 313 macros, and met 3,125 ps by the layout estimate with 26 ps to
@@ -1808,8 +1853,13 @@ ideal clocks it is in the depth-2 pivots of ``vol_chol_post``, from ``kf2_q``
 to ``f_q``. Its 31 macros are 22
 ``fakeregfile_32x46`` (the block RAM of the ring and the channel RAM) and 9
 ``fakeregfile_128x64`` (the row RAMs), and no net of the unit is wider than
-1,307 pins (``make synth-units``). In ``vol_trellis`` the registers divide as
-follows.
+1,307 pins (``make synth-units``). The latest path of
+``vol_sweep`` with ideal clocks is the slice, from ``slice_q`` through the
+add of the feedback term and the threshold compares into ``level2_q``, and by
+the layout estimate it runs from the returning pass header through the table
+select to the lane inputs. No net of ``vol_sweep`` drives more than 1,446
+pins (the copies of the depth-2 choice). In ``vol_trellis``
+the registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1
@@ -1822,12 +1872,13 @@ follows.
      - ``m3_product_q`` (7,168), five part and sum stages of 3,968 each
    * - ``u_lanes``
      - 45,930
-     - lane inputs ``lane_q`` (22,272), errors (7,680), base metrics
-       (5,632), metrics (5,120), pass tables ``tab_q`` (4,640)
+     - lane inputs ``lane_q`` (22,272, the only register of them), errors
+       (7,680), base metrics (5,632), metrics (5,120), pass tables ``tab_q``
+       (4,640)
    * - ``u_drive``
-     - 36,157
-     - lane inputs ``lane_q`` (22,272), ``pos_q`` (3,221), ``set_buf_q``
-       (2,192)
+     - 12,812
+     - lane positions ``pos_q`` (3,123), ``set_buf_q`` (2,192), LLR
+       contexts (1,488)
    * - ``u_select``
      - 21,109
      - merge tree data (18,704)
@@ -1841,10 +1892,12 @@ follows.
      - 1,235
      - side pipeline, copies of the lane owner and of the modulation
 
-The lanes, the selection tree, the partial sum update and the last depth
-drive no net wider than 905 pins (``stage1_step_q`` of the last depth, the
-modulation select of its second fold). The wider nets of the unit are set by
-the step buffers of ``vol_trellis_drive`` (see ``doc/known_issues.rst``).
+Apart from the reset, no net of ``vol_trellis`` drives more than 1,280 pins
+(the load enable copies ``load_q`` of the drive's slot buffers), counted
+through buffers and inverters. The macros of the unit are the survivor sets
+of the drive (35 of 128x64) and of the partial sum update (49 of 128x64), the
+update's factors (9 of 128x64), the drive's costs (10 of 64x64), targets (14
+of 64x64) and pivots (1 of 128x64).
 
 Departures from the plan
 ------------------------
