@@ -17,29 +17,142 @@ module vol_trellis_mac
     output vol_tr_lane_set_t set_o
 );
 
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 5;
   localparam int unsigned ProductW = LW + 5;
   localparam int unsigned TermW = ProductW + 1;
-  localparam int unsigned SetAddrW = TrCtxW + TrSetW;
-  localparam int unsigned MacSetW = $bits(vol_tr_mac_set_t);
-  localparam int unsigned FacW = 2 * $bits(vol_tr_fac_t);
+  localparam int unsigned FacSlots = 4;
+  localparam int unsigned LineFacs = 6;
+  localparam int unsigned Positions = 9;
+  localparam int unsigned PositionW = $clog2(Positions);
+  localparam int unsigned StoredPairs = 4;
+  localparam int unsigned StoredSets = 4;
+  localparam int unsigned BufferedLines = StoredPairs - 1;
+  localparam int unsigned FacAddrW = TrCtxW + $clog2(StoredPairs);
+  localparam int unsigned SymAddrW = TrCtxW + $clog2(StoredSets);
   localparam logic signed [TrPartW-1:0] ProdMax = TrPartW'(2 ** (ProdW - 1) - 1);
   localparam logic signed [TrPartW-1:0] ProdMin = -TrPartW'(2 ** (ProdW - 1));
 
-  // Survivor on its way through the update
-  typedef struct packed {
-    logic present;
-    logic [MetricW-1:0] metric;
-    logic [3:0] parent;
-    logic [LabelW-1:0] label;
-    logic [1:0][4:0] amp;
-  } surv_t;
+  typedef logic [1:0][LW-1:0] factor_t;
 
-  // Step on its way through the update
+  // Factor of a table line: line, step of the pair and index in the step's six
   typedef struct packed {
-    vol_tr_meta_t meta;
+    logic valid;
+    logic [1:0] line;
+    logic half;
+    logic [2:0] fac;
+  } fac_src_t;
+
+  // Factor slot of a step and the word position it is read from
+  typedef struct packed {
+    logic valid;
+    logic [PositionW-1:0] position;
+  } fac_route_t;
+
+  typedef fac_src_t [StoredPairs-1:0][Positions-1:0] position_tab_t;
+  typedef fac_route_t [4:0][2*StoredPairs-1:0][FacSlots-1:0] route_tab_t;
+
+  // Symbols of a survivor's path at depths 0 and 1, by slot
+  typedef logic [TrSlots-1:0][1:0][LabelW-1:0] sym_set_t;
+
+  // The table helpers take int arguments and keep their low bits
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Find the table line that carries factor l(row, col) of a step's part
+  // Factor slots 0 to 2 are columns 0 to 2 of part 0; at depths 0 and 1, slots 2 and 3 are
+  // columns 0 and 1 of part 2. Slot 2 serves part 0 only at depth 2, where part 2 is unused.
+  function automatic fac_src_t find_source(int nt, int step, int slot);
     vol_tr_step_t info;
-  } step_t;
+    vol_tr_step_t other;
+    fac_src_t src;
+    int part;
+    int col;
+    int q;
+    logic match;
+    src  = '0;
+    info = step_info(3'(nt), TrStepW'(step));
+    if (!info.exists || info.last) return src;
+    if (slot <= 1 || (slot == 2 && info.depth == 2'd2)) begin
+      part = 0;
+      col  = slot;
+    end else if (info.depth != 2'd2) begin
+      part = 2;
+      col  = slot - 2;
+    end else begin
+      return src;
+    end
+    if (!info.out_valid[part] || col > int'(info.depth)) return src;
+    for (int y = step; y >= 0; y--) begin
+      other = step_info(3'(nt), TrStepW'(y));
+      for (int f = 0; f < LineFacs; f++) begin
+        if (f < TrParts) begin
+          match = other.out_valid[f] && int'(other.depth) == col;
+          q = f;
+        end else begin
+          q = f - 2;
+          match = other.out_rebuild[q] && int'(other.depth) == col + 1;
+        end
+        if (match && other.exists && other.out_order[q] == info.out_order[part] &&
+            other.out_row[q] == info.out_row[part]) begin
+          src = '{valid: 1'b1, line: 2'(y / 2), half: 1'(y % 2), fac: 3'(f)};
+        end
+      end
+    end
+    return src;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Word positions of a stored pair: every factor that a layer count reads for its two steps
+  function automatic position_tab_t build_positions();
+    position_tab_t table_out;
+    fac_src_t src;
+    int count;
+    logic known;
+    table_out = '0;
+    for (int pair = 0; pair < StoredPairs; pair++) begin
+      count = 0;
+      for (int nt = 1; nt <= MaxLayers; nt++) begin
+        for (int half = 0; half < 2; half++) begin
+          for (int slot = 0; slot < FacSlots; slot++) begin
+            src   = find_source(nt, 2 * pair + half, slot);
+            known = 1'b0;
+            for (int p = 0; p < count; p++) begin
+              if (table_out[pair][p] == src) known = 1'b1;
+            end
+            if (src.valid && !known && count < Positions) begin
+              table_out[pair][count] = src;
+              count++;
+            end
+          end
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam position_tab_t PairPositions = build_positions();
+
+  // Position of every factor slot, by layer count, step and slot
+  function automatic route_tab_t build_routes();
+    route_tab_t table_out;
+    fac_src_t   src;
+    table_out = '0;
+    for (int nt = 1; nt <= MaxLayers; nt++) begin
+      for (int step = 0; step < 2 * StoredPairs; step++) begin
+        for (int slot = 0; slot < FacSlots; slot++) begin
+          src = find_source(nt, step, slot);
+          for (int p = 0; p < Positions; p++) begin
+            if (src.valid && PairPositions[step/2][p] == src) begin
+              table_out[nt][step][slot] = '{valid: 1'b1, position: PositionW'(p)};
+            end
+          end
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam route_tab_t FacRoutes = build_routes();
 
   function automatic logic signed [1:0][4:0] label_amps(logic [LabelW-1:0] label,
                                                         vol_mod_e modulation);
@@ -51,22 +164,15 @@ module vol_trellis_mac
     return amps;
   endfunction
 
-  // The four real products of a complex factor and a symbol
-  function automatic logic signed [3:0][ProductW-1:0] products(logic [1:0][LW-1:0] factor,
-                                                               logic [1:0][4:0] amp);
-    logic signed [3:0][ProductW-1:0] result;
-    result[0] = $signed(factor[0]) * $signed(amp[0]);
-    result[1] = $signed(factor[1]) * $signed(amp[1]);
-    result[2] = $signed(factor[0]) * $signed(amp[1]);
-    result[3] = $signed(factor[1]) * $signed(amp[0]);
-    return result;
-  endfunction
-
-  // Real and imaginary parts from the four products
-  function automatic logic signed [1:0][TermW-1:0] combine(logic [3:0][ProductW-1:0] product);
+  // Complex product of a factor and a symbol
+  // The two products of each part and their sum form one tree of ten partial products.
+  function automatic logic signed [1:0][TermW-1:0] complex_term(factor_t factor,
+                                                                logic [1:0][4:0] amp);
     logic signed [1:0][TermW-1:0] term;
-    term[0] = TermW'($signed(product[0])) - TermW'($signed(product[1]));
-    term[1] = TermW'($signed(product[2])) + TermW'($signed(product[3]));
+    term[0] = TermW'($signed(factor[0]) * $signed(amp[0])) -
+        TermW'($signed(factor[1]) * $signed(amp[1]));
+    term[1] = TermW'($signed(factor[0]) * $signed(amp[1])) +
+        TermW'($signed(factor[1]) * $signed(amp[0]));
     return term;
   endfunction
 
@@ -76,258 +182,315 @@ module vol_trellis_mac
     return ProdW'(value);
   endfunction
 
-  // Step fields that select the parts of every slot
+  // Step fields through the stages
   typedef struct packed {
-    logic [1:0] depth;
-    logic [TrParts-1:0] out_base;
-    logic [TrParts-1:0][1:0] out_base_src;
-  } base_sel_t;
+    vol_tr_meta_t meta;
+    logic [1:0]   depth;
+  } step_t;
 
-  logic [Stages-1:0] valid_q;
-  step_t [Stages-1:0] step_q;
-  step_t step_in;
+  // Survivor fields that go to the lane set
+  typedef struct packed {
+    logic present;
+    logic [MetricW-1:0] metric;
+  } surv_t;
 
-  // Copy the part selects per slot, beside step_q[2] and step_q[6], so that no select drives
-  // the multiplexers of all slots. The attribute stops synthesis from joining the copies again.
-  (* keep *) base_sel_t [TrSlots-1:0] base_sel_q;
-  (* keep *) logic [TrSlots-1:0][TrParts-1:2] rebuild_sel_q;
+  logic [Stages:1] valid_q;
+  step_t [Stages:1] step_q;
+  surv_t [Stages:1][TrSlots-1:0] surv_q;
+  // Only the depth, parent and shape of the step are read
+  // verilator lint_off UNUSEDSIGNAL
+  vol_tr_step_t in_info;
+  // verilator lint_on UNUSEDSIGNAL
 
-  vol_surv_t [TrSlots-1:0] m1_surv_q;
-  vol_tr_mac_set_t mac_set;
-  vol_tr_mac_set_t parent_rdata;
-  vol_tr_fac_t [1:0] fac_rdata;
-
-  vol_tr_mac_set_t m2_parent_q;
-  vol_tr_fac_t [1:0] m2_fac_q;
-  surv_t [TrSlots-1:0] m2_surv_q;
-
-  surv_t [TrSlots-1:0] m3_surv_q;
-  logic [TrSlots-1:0][TrParts-1:0][1:0][TrPartW-1:0] m3_base_q;
-  logic [TrSlots-1:0][1:0][4:0] m3_parent_amp_q;
-  logic [TrSlots-1:0][TrParts-1:0][3:0][ProductW-1:0] m3_product_q;
-  logic [1:0][1:0][LW-1:0] m3_rebuild_fac_q;
-
-  surv_t [TrSlots-1:0] m4_surv_q;
-  logic [TrSlots-1:0][TrParts-1:0][1:0][TrPartW-1:0] m4_base_q;
-  logic [TrSlots-1:0][TrParts-1:0][1:0][TermW-1:0] m4_term_q;
-  logic [TrSlots-1:0][1:0][3:0][LW+2:0] m4_rebuild_high_q;
-  logic [TrSlots-1:0][1:0][3:0][LW+2:0] m4_rebuild_low_q;
-
-  surv_t [TrSlots-1:0] m5_surv_q;
-  logic [TrSlots-1:0][TrParts-1:0][1:0][TrPartW-1:0] m5_sum_q;
-  logic [TrSlots-1:0][1:0][3:0][ProductW-1:0] m5_rebuild_q;
-
-  surv_t [TrSlots-1:0] m6_surv_q;
-  logic [TrSlots-1:0][TrParts-1:0][1:0][TrPartW-1:0] m6_sum_q;
-  logic [TrSlots-1:0][1:0][1:0][TermW-1:0] m6_rebuild_q;
-
-  surv_t [TrSlots-1:0] m7_surv_q;
-  logic [TrSlots-1:0][TrParts-1:0][1:0][TrPartW-1:0] m7_part_q;
-
-  // Follow the step through the stages
-  assign step_in = '{meta: in_meta_i, info: step_info(in_meta_i.nt, in_meta_i.step)};
+  assign in_info = step_info(in_meta_i.nt, in_meta_i.step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+      valid_q <= {valid_q[Stages-1:1], in_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    step_q <= {step_q[Stages-2:0], step_in};
+    step_q <= {step_q[Stages-1:1], step_t'{meta: in_meta_i, depth: in_info.depth}};
+    surv_q[Stages:2] <= surv_q[Stages-1:1];
     for (int i = 0; i < TrSlots; i++) begin
-      base_sel_q[i] <= '{
-          depth: step_q[1].info.depth,
-          out_base: step_q[1].info.out_base,
-          out_base_src: step_q[1].info.out_base_src
-      };
-      rebuild_sel_q[i] <= step_q[5].info.out_rebuild[TrParts-1:2];
+      surv_q[1][i].present <= in_surv_i[i].valid && in_surv_i[i].present;
+      surv_q[1][i].metric  <= in_surv_i[i].metric;
     end
   end
 
-  // Read the parent survivors and the step's factors
-  vol_ram_1r1w #(
-      .Width(MacSetW),
-      .Depth(TrContexts * TrSets)
-  ) u_set_ram (
-      .clk_i  (clk_i),
-      .we_i   (valid_q[Stages-1]),
-      .waddr_i(SetAddrW'({step_q[Stages-1].meta.ctx, step_q[Stages-1].meta.step[TrSetW-1:0]})),
-      .wdata_i(mac_set),
-      .re_i   (valid_q[0]),
-      .raddr_i(SetAddrW'({step_q[0].meta.ctx, step_q[0].info.parent[TrSetW-1:0]})),
-      .rdata_o(parent_rdata)
-  );
+  // ---------------------------------------------------------------------------
+  // Factor store
+  // ---------------------------------------------------------------------------
+
+  vol_tr_fac_t [BufferedLines-1:0][1:0] line_buf_q;
+  factor_t [Positions-1:0] fac_wdata;
+  logic [1:0] fac_pair;
+  logic fac_store;
+  factor_t [Positions-1:0] fac_rdata;
+
+  assign fac_pair  = fac_addr_i[1:0];
+  assign fac_store = fac_we_i && 32'(fac_addr_i[TrPairW-1:0]) < StoredPairs;
+
+  // Keep the first lines of an RE, whose factors the later pairs repeat
+  // The lines of one RE arrive back to back with rising index, so a buffered line always
+  // belongs to the RE of the line being stored.
+  always_ff @(posedge clk_i) begin
+    for (int line = 0; line < BufferedLines; line++) begin
+      if (fac_we_i && 32'(fac_addr_i[TrPairW-1:0]) == line) begin
+        line_buf_q[line] <= fac_i;
+      end
+    end
+  end
+
+  // Gather every factor that the two steps of the pair read into one word
+  always_comb begin
+    fac_src_t src;
+    for (int p = 0; p < Positions; p++) begin
+      src = PairPositions[fac_pair][p];
+      if (!src.valid) begin
+        fac_wdata[p] = '0;
+      end else if (src.line == fac_pair) begin
+        fac_wdata[p] = fac_i[src.half][src.fac];
+      end else begin
+        fac_wdata[p] = line_buf_q[src.line][src.half][src.fac];
+      end
+    end
+  end
 
   vol_ram_1r1w #(
-      .Width(FacW),
-      .Depth(TrContexts * 8)
+      .Width($bits(fac_wdata)),
+      .Depth(TrContexts * StoredPairs)
   ) u_fac_ram (
       .clk_i  (clk_i),
-      .we_i   (fac_we_i),
-      .waddr_i(fac_addr_i),
-      .wdata_i(fac_i),
-      .re_i   (valid_q[0]),
-      .raddr_i({step_q[0].meta.ctx, step_q[0].meta.step[TrStepW-1:1]}),
+      .we_i   (fac_store),
+      .waddr_i(FacAddrW'({fac_addr_i[TrCtxW+TrPairW-1:TrPairW], fac_pair})),
+      .wdata_i(fac_wdata),
+      .re_i   (in_valid_i),
+      .raddr_i(FacAddrW'({in_meta_i.ctx, in_meta_i.step[2:1]})),
       .rdata_o(fac_rdata)
   );
 
-  // Read the memories one cycle after the survivors, from registered addresses
-  vol_surv_t [TrSlots-1:0] m0_surv_q;
+  // ---------------------------------------------------------------------------
+  // Symbol store
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    m0_surv_q <= in_surv_i;
-    m1_surv_q <= m0_surv_q;
-  end
+  logic sym_write;
+  sym_set_t sym_wdata;
+  sym_set_t sym_rdata;
+  logic [TrStepW-1:0] in_parent;
 
-  // Stage 1: take the memory words and decode every survivor's symbol
+  assign in_parent = in_info.parent;
+
+  // Keep the path symbols of every set that a later update reads, at depths 0 and 1
+  assign sym_write = valid_q[2] && 32'(step_q[2].meta.step) < StoredSets;
+
+  vol_ram_1r1w #(
+      .Width($bits(sym_set_t)),
+      .Depth(TrContexts * StoredSets)
+  ) u_sym_ram (
+      .clk_i  (clk_i),
+      .we_i   (sym_write),
+      .waddr_i(SymAddrW'({step_q[2].meta.ctx, step_q[2].meta.step[1:0]})),
+      .wdata_i(sym_wdata),
+      .re_i   (in_valid_i && in_info.depth != 2'd0),
+      .raddr_i(SymAddrW'({in_meta_i.ctx, in_parent[1:0]})),
+      .rdata_o(sym_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: each survivor's symbol and parent slot, and the memory words
+  // ---------------------------------------------------------------------------
+
+  logic [TrSlots-1:0][LabelW-1:0] label_q;
+  logic [TrSlots-1:0][3:0] parent_q;
+
   always_ff @(posedge clk_i) begin
     vol_mod_e modulation;
     logic [3:0] sub_log2;
     logic [11:0] index;
-    modulation = step_q[1].meta.modulation;
-    sub_log2   = 4'(2 * (int'(modulation) + 1)) - 4'(step_q[1].meta.ulog2);
-    m2_parent_q <= parent_rdata;
-    m2_fac_q <= fac_rdata;
+    modulation = in_meta_i.modulation;
+    sub_log2   = 4'(2 * (int'(modulation) + 1)) - 4'(in_meta_i.ulog2);
     for (int i = 0; i < TrSlots; i++) begin
-      index = m1_surv_q[i].index;
-      m2_surv_q[i].present <= m1_surv_q[i].valid && m1_surv_q[i].present;
-      m2_surv_q[i].metric <= m1_surv_q[i].metric;
-      m2_surv_q[i].parent <= 4'(index >> sub_log2);
-      m2_surv_q[i].label <= LabelW'((12'(m1_surv_q[i].state) << sub_log2) |
-                                    (index & ((12'd1 << sub_log2) - 12'd1)));
-      m2_surv_q[i].amp <= label_amps(
-          LabelW'((12'(m1_surv_q[i].state) << sub_log2) | (index & ((12'd1 << sub_log2) - 12'd1))),
-          modulation
-      );
+      index = in_surv_i[i].index;
+      parent_q[i] <= 4'(index >> sub_log2);
+      label_q[i] <= LabelW'((12'(in_surv_i[i].state) << sub_log2) |
+                            (index & ((12'd1 << sub_log2) - 12'd1)));
     end
   end
 
-  // Stage 2: parent parts and the products of this depth
+  // ---------------------------------------------------------------------------
+  // Stage 2: path symbols, their amplitudes and the step's factors
+  // ---------------------------------------------------------------------------
+
+  factor_t [Positions-1:0] fac_word_q;
+  sym_set_t parent_sym_q;
+  logic [TrSlots-1:0][LabelW-1:0] label2_q;
+  logic [TrSlots-1:0][3:0] parent2_q;
+
   always_ff @(posedge clk_i) begin
-    vol_tr_mac_slot_t parent;
-    m3_surv_q <= m2_surv_q;
-    m3_rebuild_fac_q <= m2_fac_q[step_q[2].meta.step[0]][5:4];
+    fac_word_q   <= fac_rdata;
+    parent_sym_q <= sym_rdata;
+    label2_q     <= label_q;
+    parent2_q    <= parent_q;
+  end
+
+  factor_t [FacSlots-1:0] fac_q;
+  logic [TrSlots-1:0][FacSlots-1:0][1:0][4:0] amp_q;
+  logic [TrSlots-1:0][1:0][LabelW-1:0] path_sym;
+
+  // Take symbol 0 from the parent below depth 0 and symbol 1 from it at depth 2
+  always_comb begin
+    logic [1:0] depth;
+    depth = step_q[2].depth;
     for (int i = 0; i < TrSlots; i++) begin
-      parent = m2_parent_q[m2_surv_q[i].parent];
-      m3_parent_amp_q[i] <= label_amps(parent.label, step_q[2].meta.modulation);
-      for (int q = 0; q < TrParts; q++) begin
-        if (base_sel_q[i].depth != 2'd0 && base_sel_q[i].out_base[q] &&
-            base_sel_q[i].out_base_src[q] != 2'd0) begin
-          m3_base_q[i][q] <= parent.part[base_sel_q[i].out_base_src[q]-2'd1];
-        end else begin
-          m3_base_q[i][q] <= '0;
-        end
-        m3_product_q[i][q] <= products(m2_fac_q[step_q[2].meta.step[0]][q], m2_surv_q[i].amp);
-      end
+      path_sym[i][0] = (depth == 2'd0) ? label2_q[i] : parent_sym_q[parent2_q[i]][0];
+      path_sym[i][1] = (depth == 2'd2) ? parent_sym_q[parent2_q[i]][1] : label2_q[i];
+      sym_wdata[i]   = path_sym[i];
     end
   end
 
-  // Stage 3: terms of this depth and the split rebuild products
-  // The rebuild amplitude is taken in two parts, two bits and the signed rest, because its
-  // register drives every rebuild multiplier and a whole product after it misses timing.
   always_ff @(posedge clk_i) begin
-    logic signed [2:0] amp_high;
-    logic signed [2:0] amp_low;
-    m4_surv_q <= m3_surv_q;
-    m4_base_q <= m3_base_q;
+    vol_mod_e modulation;
+    logic [TrStepW-1:0] step;
+    logic [2:0] nt;
+    logic deep;
+    logic signed [1:0][4:0] amp0;
+    logic signed [1:0][4:0] amp1;
+    logic signed [1:0][4:0] amp_own;
+    fac_route_t route;
+    modulation = step_q[2].meta.modulation;
+    step = step_q[2].meta.step;
+    nt = step_q[2].meta.nt;
+    deep = step_q[2].depth == 2'd2;
+    for (int slot = 0; slot < FacSlots; slot++) begin
+      route = (32'(step) < 2 * StoredPairs && 32'(nt) <= MaxLayers) ?
+          FacRoutes[nt][step[2:0]][slot] : '0;
+      fac_q[slot] <= route.valid ? fac_word_q[route.position] : '0;
+    end
     for (int i = 0; i < TrSlots; i++) begin
-      for (int q = 0; q < TrParts; q++) begin
-        m4_term_q[i][q] <= combine(m3_product_q[i][q]);
-      end
-      for (int r = 0; r < 2; r++) begin
-        for (int k = 0; k < 4; k++) begin
-          amp_high = $signed(m3_parent_amp_q[i][(k==1||k==2)?1 : 0][4:2]);
-          amp_low  = $signed({1'b0, m3_parent_amp_q[i][(k==1||k==2)?1 : 0][1:0]});
-          m4_rebuild_high_q[i][r][k] <= $signed(m3_rebuild_fac_q[r][k%2]) * amp_high;
-          m4_rebuild_low_q[i][r][k]  <= $signed(m3_rebuild_fac_q[r][k%2]) * amp_low;
-        end
-      end
+      amp0 = label_amps(path_sym[i][0], modulation);
+      amp1 = label_amps(path_sym[i][1], modulation);
+      amp_own = label_amps(label2_q[i], modulation);
+      amp_q[i][0] <= amp0;
+      amp_q[i][1] <= amp1;
+      amp_q[i][2] <= deep ? amp_own : amp0;
+      amp_q[i][3] <= amp1;
     end
   end
 
-  // Stage 4: parent part plus term, whole rebuild products
+  // ---------------------------------------------------------------------------
+  // Stage 3: one complex term per factor slot
+  // ---------------------------------------------------------------------------
+
+  logic [TrSlots-1:0][FacSlots-1:0][1:0][TermW-1:0] term_q;
+
   always_ff @(posedge clk_i) begin
-    m5_surv_q <= m4_surv_q;
     for (int i = 0; i < TrSlots; i++) begin
-      for (int q = 0; q < TrParts; q++) begin
-        for (int axis = 0; axis < 2; axis++) begin
-          m5_sum_q[i][q][axis] <= $signed(m4_base_q[i][q][axis]) +
-              TrPartW'($signed(m4_term_q[i][q][axis]));
-        end
-      end
-      for (int r = 0; r < 2; r++) begin
-        for (int k = 0; k < 4; k++) begin
-          m5_rebuild_q[i][r][k] <= (ProductW'($signed(m4_rebuild_high_q[i][r][k])) <<< 2) +
-              ProductW'($signed(m4_rebuild_low_q[i][r][k]));
-        end
+      for (int slot = 0; slot < FacSlots; slot++) begin
+        term_q[i][slot] <= complex_term(fac_q[slot], amp_q[i][slot]);
       end
     end
   end
 
-  // Stage 5: rebuild terms
+  // Copy the depth flag per slot, beside the terms, so that it drives no more than one slot's
+  // adders. The attribute stops synthesis from joining the copies again.
+  (* keep *) logic [TrSlots-1:0] deep_q;
+
   always_ff @(posedge clk_i) begin
-    m6_surv_q <= m5_surv_q;
-    m6_sum_q  <= m5_sum_q;
     for (int i = 0; i < TrSlots; i++) begin
-      for (int r = 0; r < 2; r++) begin
-        m6_rebuild_q[i][r] <= combine(m5_rebuild_q[i][r]);
-      end
+      deep_q[i] <= step_q[3].depth == 2'd2;
     end
   end
 
-  // Stage 6: add the rebuild terms
+  // ---------------------------------------------------------------------------
+  // Stage 4: sum the terms of parts 0 and 2
+  // ---------------------------------------------------------------------------
+
+  logic [TrSlots-1:0][1:0][1:0][ProdW-1:0] part_q;
+
   always_ff @(posedge clk_i) begin
-    m7_surv_q <= m6_surv_q;
+    logic signed [TrPartW-1:0] first;
+    logic signed [TrPartW-1:0] second;
     for (int i = 0; i < TrSlots; i++) begin
-      for (int q = 0; q < TrParts; q++) begin
-        for (int axis = 0; axis < 2; axis++) begin
-          if (q >= 2 && rebuild_sel_q[i][q]) begin
-            m7_part_q[i][q][axis] <= $signed(m6_sum_q[i][q][axis]) +
-                TrPartW'($signed(m6_rebuild_q[i][q-2][axis]));
-          end else begin
-            m7_part_q[i][q][axis] <= m6_sum_q[i][q][axis];
-          end
-        end
+      for (int axis = 0; axis < 2; axis++) begin
+        first = TrPartW'($signed(term_q[i][0][axis])) + TrPartW'($signed(term_q[i][1][axis])) +
+            (deep_q[i] ? TrPartW'($signed(term_q[i][2][axis])) : '0);
+        second = (deep_q[i] ? '0 : TrPartW'($signed(term_q[i][2][axis]))) +
+            TrPartW'($signed(term_q[i][3][axis]));
+        part_q[i][0][axis] <= saturate(first);
+        part_q[i][1][axis] <= saturate(second);
       end
     end
   end
 
-  // Stage 7: store the survivors for the lanes and for the next update
+  // ---------------------------------------------------------------------------
+  // Stage 5: survivor set for the lanes
+  // ---------------------------------------------------------------------------
+
   always_comb begin
     for (int i = 0; i < TrSlots; i++) begin
-      set_o[i].present = m7_surv_q[i].present;
-      set_o[i].metric  = m7_surv_q[i].metric;
-      mac_set[i].label = m7_surv_q[i].label;
-      for (int axis = 0; axis < 2; axis++) begin
-        set_o[i].part[0][axis] = saturate(m7_part_q[i][0][axis]);
-        set_o[i].part[1][axis] = saturate(m7_part_q[i][2][axis]);
-        for (int q = 1; q < TrParts; q++) begin
-          mac_set[i].part[q-1][axis] = m7_part_q[i][q][axis];
-        end
-      end
+      set_o[i].present = surv_q[Stages][i].present;
+      set_o[i].metric  = surv_q[Stages][i].metric;
+      set_o[i].part    = part_q[i];
     end
   end
 
-  assign set_valid_o = valid_q[Stages-1];
-  assign set_meta_o  = step_q[Stages-1].meta;
+  assign set_valid_o = valid_q[Stages];
+  assign set_meta_o  = step_q[Stages].meta;
 
 `ifndef SYNTHESIS
   if (TrMacLatency != Stages + 1) begin : g_latency_check
     $error("vol_trellis_mac: TrMacLatency must match the stages");
   end
 
+  // Every factor that a step reads has a position in its pair's word
+  function automatic bit routes_complete();
+    // verilator lint_off UNUSEDSIGNAL
+    fac_src_t src;
+    // verilator lint_on UNUSEDSIGNAL
+    for (int nt = 1; nt <= MaxLayers; nt++) begin
+      for (int step = 0; step < TrSteps; step++) begin
+        for (int slot = 0; slot < FacSlots; slot++) begin
+          src = find_source(nt, step, slot);
+          if (step_info(
+                  3'(nt), TrStepW'(step)
+              ).exists && !step_info(
+                  3'(nt), TrStepW'(step)
+              ).last &&
+                  (step >= 2 * StoredPairs || src.valid != FacRoutes[nt][step%8][slot].valid)) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!routes_complete()) begin : g_route_check
+    $error("vol_trellis_mac: a factor of a step has no word position");
+  end
+
   // Only steps that leave survivors arrive
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> step_in.info.exists &&
-                   !step_in.info.last)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_info.exists &&
+                   !in_info.last)
   else $error("vol_trellis_mac: survivors of a last-depth step");
+
+  // Parents are stored sets, and a stored set is written well before any child reads it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_info.depth != 2'd0 |->
+                   32'(in_parent) < StoredSets)
+  else $error("vol_trellis_mac: parent set outside the symbol store");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sym_write && in_valid_i &&
+                   in_info.depth != 2'd0 |->
+                   {in_meta_i.ctx, in_parent[1:0]} != {step_q[2].meta.ctx, step_q[2].meta.step[1:0]})
+  else $error("vol_trellis_mac: symbol read of a set being written");
 
   // Every survivor's parent slot exists
   for (genvar i = 0; i < TrSlots; i++) begin : g_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] && m2_surv_q[i].present &&
-                     step_q[2].info.depth == 2'd0 |-> m2_surv_q[i].parent == '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] && surv_q[2][i].present &&
+                     step_q[2].depth == 2'd0 |-> parent2_q[i] == '0)
     else $error("vol_trellis_mac: survivor of the root with a parent slot");
   end
 `endif
