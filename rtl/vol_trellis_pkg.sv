@@ -20,7 +20,7 @@ package vol_trellis_pkg;
   localparam int unsigned TrPartW = ProdW + 2;
 
   // Cycles from a step's survivors to its partial sums in memory
-  localparam int unsigned TrMacLatency = 9;
+  localparam int unsigned TrMacLatency = 6;
 
   // Step of one RE, fixed per layer count
   typedef struct packed {
