@@ -49,7 +49,7 @@ module vol_trellis_mac
   } fac_route_t;
 
   typedef fac_src_t [StoredPairs-1:0][Positions-1:0] position_tab_t;
-  typedef fac_route_t [4:0][2*StoredPairs-1:0][FacSlots-1:0] route_tab_t;
+  typedef fac_route_t [7:0][2*StoredPairs-1:0][FacSlots-1:0] route_tab_t;
 
   // Symbols of a survivor's path at depths 0 and 1, by slot
   typedef logic [TrSlots-1:0][1:0][LabelW-1:0] sym_set_t;
@@ -245,6 +245,23 @@ module vol_trellis_mac
     end
   end
 
+  // Pad the lines to the range of a source, so that no read passes their end
+  factor_t [1:0][7:0] line_new;
+  factor_t [3:0][1:0][7:0] line_old;
+
+  always_comb begin
+    line_new = '0;
+    line_old = '0;
+    for (int half = 0; half < 2; half++) begin
+      for (int f = 0; f < LineFacs; f++) begin
+        line_new[half][f] = fac_i[half][f];
+        for (int line = 0; line < BufferedLines; line++) begin
+          line_old[line][half][f] = line_buf_q[line][half][f];
+        end
+      end
+    end
+  end
+
   // Gather every factor that the two steps of the pair read into one word
   always_comb begin
     fac_src_t src;
@@ -253,9 +270,9 @@ module vol_trellis_mac
       if (!src.valid) begin
         fac_wdata[p] = '0;
       end else if (src.line == fac_pair) begin
-        fac_wdata[p] = fac_i[src.half][src.fac];
+        fac_wdata[p] = line_new[src.half][src.fac];
       end else begin
-        fac_wdata[p] = line_buf_q[src.line][src.half][src.fac];
+        fac_wdata[p] = line_old[src.line][src.half][src.fac];
       end
     end
   end
@@ -337,7 +354,12 @@ module vol_trellis_mac
     parent2_q    <= parent_q;
   end
 
+  factor_t [2**PositionW-1:0] fac_word;
   factor_t [FacSlots-1:0] fac_q;
+
+  // Pad the word to the position range, so that no route reads past its end
+  assign fac_word = (2 ** PositionW * $bits(factor_t))'(fac_word_q);
+
   logic [TrSlots-1:0][FacSlots-1:0][1:0][4:0] amp_q;
   logic [TrSlots-1:0][1:0][LabelW-1:0] path_sym;
 
@@ -354,7 +376,7 @@ module vol_trellis_mac
 
   always_ff @(posedge clk_i) begin
     vol_mod_e modulation;
-    logic [TrStepW-1:0] step;
+    logic [2:0] step;
     logic [2:0] nt;
     logic deep;
     logic signed [1:0][4:0] amp0;
@@ -362,13 +384,12 @@ module vol_trellis_mac
     logic signed [1:0][4:0] amp_own;
     fac_route_t route;
     modulation = step_q[2].meta.modulation;
-    step = step_q[2].meta.step;
+    step = step_q[2].meta.step[2:0];
     nt = step_q[2].meta.nt;
     deep = step_q[2].depth == 2'd2;
     for (int slot = 0; slot < FacSlots; slot++) begin
-      route = (32'(step) < 2 * StoredPairs && 32'(nt) <= MaxLayers) ?
-          FacRoutes[nt][step[2:0]][slot] : '0;
-      fac_q[slot] <= route.valid ? fac_word_q[route.position] : '0;
+      route = FacRoutes[nt][step[2:0]][slot];
+      fac_q[slot] <= route.valid ? fac_word[route.position] : '0;
     end
     for (int i = 0; i < TrSlots; i++) begin
       amp0 = label_amps(path_sym[i][0], modulation);
