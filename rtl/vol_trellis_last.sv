@@ -24,7 +24,7 @@ module vol_trellis_last
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LanesLog2 = $clog2(Lanes);
-  localparam int unsigned KeyW = MetricW + 1;
+  localparam int unsigned KeyW = MetricW;
   localparam int unsigned Mods = 4;
   localparam int unsigned Groups = 16;
   localparam int unsigned Latency = 3;
@@ -225,8 +225,10 @@ module vol_trellis_last
   end
 
   // Flag the paths above the threshold, counting absent ones as above
+  // An absent path keys as the saturated metric. It can then tie only a present path at the
+  // ceiling, whose metric is the same, and every symbol has a present path.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_key
-    assign in_key[lane]   = {in_absent_i[lane], in_metric_i[lane]};
+    assign in_key[lane]   = in_absent_i[lane] ? MetricMax : in_metric_i[lane];
     assign in_above[lane] = in_absent_i[lane] || in_metric_i[lane] > in_head_i.threshold;
   end
 
@@ -482,9 +484,7 @@ module vol_trellis_last
     end
   end
 
-  for (genvar grid = 0; grid < MaxPoints; grid++) begin : g_out
-    assign out_grid_o[grid] = grid_q[grid][MetricW-1:0];
-  end
+  assign out_grid_o = grid_q;
 
   assign out_valid_o   = out_valid_q;
   assign out_take_o    = out_take_q;

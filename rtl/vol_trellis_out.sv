@@ -9,13 +9,14 @@ module vol_trellis_out
     input logic clk_i,
     input logic rst_ni,
     input logic in_valid_i,
-    // Copies of in_valid_i, one per group of grid points
-    input logic [MaxPoints/8-1:0] in_take_i,
-    // The sub-node count of the step is not needed here
+    // The sub-node count of the step is not needed here. The copies of in_valid_i, one per
+    // group of grid points, and the grid beyond the first pass are read only when the grid
+    // takes more than one pass.
     // verilator lint_off UNUSEDSIGNAL
+    input logic [MaxPoints/8-1:0] in_take_i,
     input vol_tr_meta_t in_meta_i,
-    // verilator lint_on UNUSEDSIGNAL
     input logic [MaxPoints-1:0][MetricW-1:0] in_grid_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [7:0] in_recover_i,
     input vol_llr_ctx_t [TrContexts-1:0] llr_ctx_i,
     output logic final_valid_o,
@@ -48,16 +49,24 @@ module vol_trellis_out
   logic [OrderW-1:0] order_q;
   logic [LayerW-1:0] layer_q;
   logic [1:0] depth_q;
-  logic [MaxPoints-1:0][MetricW-1:0] grid_q;
   logic [2:0] captured_q;
   logic [RecoverW-1:0] recover_q;
+  logic [RecoverW-1:0] recover_sum;
+  logic [2:0] in_passes;
   logic pass_end;
   logic re_end;
+  // Only the ordering, layer and depth of the step are read
+  // verilator lint_off UNUSEDSIGNAL
+  vol_tr_step_t in_info;
+  // verilator lint_on UNUSEDSIGNAL
 
+  assign in_info = step_info(in_meta_i.nt, in_meta_i.step);
+  assign in_passes = out_passes(in_meta_i.modulation);
   assign pass_end = busy_q && pass_q == pass_last_q;
-  assign re_end   = captured_q + 3'd1 == in_meta_i.nt;
+  assign re_end = captured_q + 3'd1 == in_meta_i.nt;
+  assign recover_sum = ((captured_q == '0) ? '0 : recover_q) + RecoverW'(in_recover_i);
 
-  // Take the grid of an ordering
+  // Send the first pass of an ordering as its grid arrives, and hold the rest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q     <= 1'b0;
@@ -65,8 +74,8 @@ module vol_trellis_out
       captured_q <= '0;
     end else begin
       if (in_valid_i) begin
-        busy_q     <= 1'b1;
-        pass_q     <= '0;
+        busy_q     <= in_passes != 3'd1;
+        pass_q     <= 3'd1;
         captured_q <= re_end ? '0 : captured_q + 3'd1;
       end else if (pass_end) begin
         busy_q <= 1'b0;
@@ -77,55 +86,78 @@ module vol_trellis_out
   end
 
   always_ff @(posedge clk_i) begin
-    for (int point = 0; point < MaxPoints; point++) begin
-      if (in_take_i[point/GroupPoints]) begin
-        grid_q[point] <= in_grid_i[point];
-      end
+    if (in_valid_i) begin
+      ctx_q <= in_meta_i.ctx;
+      order_q <= in_info.order;
+      layer_q <= in_info.layer;
+      depth_q <= in_info.depth;
+      pass_last_q <= in_passes - 3'd1;
+      re_end_q <= re_end;
+      recover_q <= recover_sum;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      ctx_q <= in_meta_i.ctx;
-      order_q <= step_info(in_meta_i.nt, in_meta_i.step).order;
-      layer_q <= step_info(in_meta_i.nt, in_meta_i.step).layer;
-      depth_q <= step_info(in_meta_i.nt, in_meta_i.step).depth;
-      pass_last_q <= out_passes(in_meta_i.modulation) - 3'd1;
-      re_end_q <= re_end;
-      recover_q <= ((captured_q == '0) ? '0 : recover_q) + RecoverW'(in_recover_i);
+  // Keep the grid beyond the first pass, for the passes that follow
+  logic [Lanes-1:0][MetricW-1:0] later_metric;
+
+  if (GridPasses > 1) begin : g_held
+    logic [MaxPoints-1:Lanes][MetricW-1:0] held_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int point = Lanes; point < MaxPoints; point++) begin
+        if (in_take_i[point/GroupPoints]) begin
+          held_q[point] <= in_grid_i[point];
+        end
+      end
     end
+
+    always_comb begin
+      later_metric = '0;
+      for (int p = 1; p < GridPasses; p++) begin
+        if (32'(pass_q) == p) begin
+          later_metric = held_q[p*Lanes+:Lanes];
+        end
+      end
+    end
+  end else begin : g_single
+    assign later_metric = '0;
   end
 
   // Send the grid in lane-wide passes
   always_comb begin
-    final_pass_o = '0;
-    final_pass_o.slot = 4'(ctx_q);
-    final_pass_o.order = order_q;
-    final_pass_o.ref_layer = layer_q;
-    final_pass_o.depth = depth_q;
-    final_pass_o.pass = 4'(pass_q);
-    final_pass_o.final_pass = 1'b1;
-    final_pass_o.last_pass = pass_q == pass_last_q;
+    final_pass_o   = '0;
     final_metric_o = '0;
-    for (int p = 0; p < GridPasses; p++) begin
-      if (32'(pass_q) == p) begin
-        final_metric_o = grid_q[p*Lanes+:Lanes];
-      end
+    if (in_valid_i) begin
+      final_pass_o.slot = 4'(in_meta_i.ctx);
+      final_pass_o.order = in_info.order;
+      final_pass_o.ref_layer = in_info.layer;
+      final_pass_o.depth = in_info.depth;
+      final_pass_o.last_pass = in_passes == 3'd1;
+      final_metric_o = in_grid_i[Lanes-1:0];
+    end else begin
+      final_pass_o.slot = 4'(ctx_q);
+      final_pass_o.order = order_q;
+      final_pass_o.ref_layer = layer_q;
+      final_pass_o.depth = depth_q;
+      final_pass_o.pass = 4'(pass_q);
+      final_pass_o.last_pass = pass_q == pass_last_q;
+      final_metric_o = later_metric;
     end
+    final_pass_o.final_pass = 1'b1;
   end
 
-  assign final_valid_o = busy_q;
-  assign final_ctx_o = llr_ctx_i[ctx_q];
+  assign final_valid_o = in_valid_i || busy_q;
+  assign final_ctx_o = llr_ctx_i[in_valid_i?in_meta_i.ctx : ctx_q];
 
   // Release the context after its last ordering
-  assign release_o = pass_end && re_end_q;
+  assign release_o = in_valid_i ? in_passes == 3'd1 && re_end : pass_end && re_end_q;
   assign recover_valid_o = release_o;
   assign recover_jseq_o = final_ctx_o.tok.job.jseq;
-  assign recover_count_o = recover_q;
+  assign recover_count_o = in_valid_i ? recover_sum : recover_q;
 
 `ifndef SYNTHESIS
-  // A grid never overwrites one still being sent
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !busy_q || pass_end)
+  // A grid never arrives while the last one is sent
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !busy_q)
   else $error("vol_trellis_out: grid arrived while the last one was sent");
 
   // Only last-depth steps arrive
