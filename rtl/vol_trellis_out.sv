@@ -98,10 +98,11 @@ module vol_trellis_out
   end
 
   // Keep the grid beyond the first pass, for the passes that follow
-  logic [Lanes-1:0][MetricW-1:0] later_metric;
-
+  // The first pass takes the grid by the copies of the valid, one per group of points, so that
+  // no single net selects every metric. At one pass per grid no select is needed.
   if (GridPasses > 1) begin : g_held
     logic [MaxPoints-1:Lanes][MetricW-1:0] held_q;
+    logic [Lanes-1:0][MetricW-1:0] later_metric;
 
     always_ff @(posedge clk_i) begin
       for (int point = Lanes; point < MaxPoints; point++) begin
@@ -118,22 +119,23 @@ module vol_trellis_out
           later_metric = held_q[p*Lanes+:Lanes];
         end
       end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        final_metric_o[lane] = in_take_i[lane/GroupPoints] ? in_grid_i[lane] : later_metric[lane];
+      end
     end
   end else begin : g_single
-    assign later_metric = '0;
+    assign final_metric_o = in_grid_i[Lanes-1:0];
   end
 
   // Send the grid in lane-wide passes
   always_comb begin
-    final_pass_o   = '0;
-    final_metric_o = '0;
+    final_pass_o = '0;
     if (in_valid_i) begin
       final_pass_o.slot = 4'(in_meta_i.ctx);
       final_pass_o.order = in_info.order;
       final_pass_o.ref_layer = in_info.layer;
       final_pass_o.depth = in_info.depth;
       final_pass_o.last_pass = in_passes == 3'd1;
-      final_metric_o = in_grid_i[Lanes-1:0];
     end else begin
       final_pass_o.slot = 4'(ctx_q);
       final_pass_o.order = order_q;
@@ -141,7 +143,6 @@ module vol_trellis_out
       final_pass_o.depth = depth_q;
       final_pass_o.pass = 4'(pass_q);
       final_pass_o.last_pass = pass_q == pass_last_q;
-      final_metric_o = later_metric;
     end
     final_pass_o.final_pass = 1'b1;
   end
