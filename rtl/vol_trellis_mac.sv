@@ -20,6 +20,7 @@ module vol_trellis_mac
   localparam int unsigned Stages = 5;
   localparam int unsigned ProductW = LW + 5;
   localparam int unsigned TermW = ProductW + 1;
+  localparam int unsigned SymSlots = 3;
   localparam int unsigned FacSlots = 4;
   localparam int unsigned LineFacs = 6;
   localparam int unsigned Positions = 9;
@@ -153,28 +154,6 @@ module vol_trellis_mac
   endfunction
 
   localparam route_tab_t FacRoutes = build_routes();
-
-  function automatic logic signed [1:0][4:0] label_amps(logic [LabelW-1:0] label,
-                                                        vol_mod_e modulation);
-    logic [1:0][LevelW-1:0] levels;
-    logic signed [1:0][4:0] amps;
-    levels  = label_levels(label, modulation);
-    amps[0] = level_amp(levels[0], modulation);
-    amps[1] = level_amp(levels[1], modulation);
-    return amps;
-  endfunction
-
-  // Complex product of a factor and a symbol
-  // The two products of each part and their sum form one tree of ten partial products.
-  function automatic logic signed [1:0][TermW-1:0] complex_term(factor_t factor,
-                                                                logic [1:0][4:0] amp);
-    logic signed [1:0][TermW-1:0] term;
-    term[0] = TermW'($signed(factor[0]) * $signed(amp[0])) -
-        TermW'($signed(factor[1]) * $signed(amp[1]));
-    term[1] = TermW'($signed(factor[0]) * $signed(amp[1])) +
-        TermW'($signed(factor[1]) * $signed(amp[0]));
-    return term;
-  endfunction
 
   function automatic logic [ProdW-1:0] saturate(logic signed [TrPartW-1:0] value);
     if (value > ProdMax) return ProdW'(ProdMax);
@@ -323,6 +302,14 @@ module vol_trellis_mac
 
   logic [TrSlots-1:0][LabelW-1:0] label_q;
   logic [TrSlots-1:0][3:0] parent_q;
+  fac_route_t [FacSlots-1:0] route_q;
+
+  // Look up the word position of every factor slot of the step
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < FacSlots; slot++) begin
+      route_q[slot] <= FacRoutes[step_q[1].meta.nt][step_q[1].meta.step[2:0]][slot];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     vol_mod_e modulation;
@@ -339,7 +326,7 @@ module vol_trellis_mac
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: path symbols, their amplitudes and the step's factors
+  // Stage 2: path symbols, their levels and the step's factor tables
   // ---------------------------------------------------------------------------
 
   factor_t [Positions-1:0] fac_word_q;
@@ -355,12 +342,10 @@ module vol_trellis_mac
   end
 
   factor_t [2**PositionW-1:0] fac_word;
-  factor_t [FacSlots-1:0] fac_q;
 
   // Pad the word to the position range, so that no route reads past its end
   assign fac_word = (2 ** PositionW * $bits(factor_t))'(fac_word_q);
 
-  logic [TrSlots-1:0][FacSlots-1:0][1:0][4:0] amp_q;
   logic [TrSlots-1:0][1:0][LabelW-1:0] path_sym;
 
   // Take symbol 0 from the parent below depth 0 and symbol 1 from it at depth 2
@@ -374,31 +359,37 @@ module vol_trellis_mac
     end
   end
 
+  // Multiply each factor of the step by the amplitude of every level
+  // The table keeps the multipliers off the survivor slots, which then only select and add.
+  logic [FacSlots-1:0][1:0][MaxLevels-1:0][ProductW-1:0] tab_q;
+
+  always_ff @(posedge clk_i) begin
+    factor_t factor;
+    for (int slot = 0; slot < FacSlots; slot++) begin
+      factor = route_q[slot].valid ? fac_word[route_q[slot].position] : '0;
+      for (int part = 0; part < 2; part++) begin
+        for (int level = 0; level < MaxLevels; level++) begin
+          tab_q[slot][part][level] <= ProductW
+              '($signed(factor[part]) * level_amp(LevelW'(level), step_q[2].meta.modulation));
+        end
+      end
+    end
+  end
+
+  // Decode the levels of the symbols that the factor slots take
+  // Slots 0 and 1 take symbols 0 and 1 and slot 3 takes symbol 1. Slot 2 takes the slot's own
+  // symbol at depth 2 and symbol 0 below.
+  logic [TrSlots-1:0][SymSlots-1:0][1:0][LevelW-1:0] level_q;
+
   always_ff @(posedge clk_i) begin
     vol_mod_e modulation;
-    logic [2:0] step;
-    logic [2:0] nt;
-    logic deep;
-    logic signed [1:0][4:0] amp0;
-    logic signed [1:0][4:0] amp1;
-    logic signed [1:0][4:0] amp_own;
-    fac_route_t route;
     modulation = step_q[2].meta.modulation;
-    step = step_q[2].meta.step[2:0];
-    nt = step_q[2].meta.nt;
-    deep = step_q[2].depth == 2'd2;
-    for (int slot = 0; slot < FacSlots; slot++) begin
-      route = FacRoutes[nt][step[2:0]][slot];
-      fac_q[slot] <= route.valid ? fac_word[route.position] : '0;
-    end
     for (int i = 0; i < TrSlots; i++) begin
-      amp0 = label_amps(path_sym[i][0], modulation);
-      amp1 = label_amps(path_sym[i][1], modulation);
-      amp_own = label_amps(label2_q[i], modulation);
-      amp_q[i][0] <= amp0;
-      amp_q[i][1] <= amp1;
-      amp_q[i][2] <= deep ? amp_own : amp0;
-      amp_q[i][3] <= amp1;
+      level_q[i][0] <= label_levels(path_sym[i][0], modulation);
+      level_q[i][1] <= label_levels(path_sym[i][1], modulation);
+      level_q[i][2] <= label_levels(
+          (step_q[2].depth == 2'd2) ? label2_q[i] : path_sym[i][0], modulation
+      );
     end
   end
 
@@ -409,9 +400,14 @@ module vol_trellis_mac
   logic [TrSlots-1:0][FacSlots-1:0][1:0][TermW-1:0] term_q;
 
   always_ff @(posedge clk_i) begin
+    logic [1:0][LevelW-1:0] level;
+    logic [1:0][MaxLevels-1:0][ProductW-1:0] tab;
     for (int i = 0; i < TrSlots; i++) begin
       for (int slot = 0; slot < FacSlots; slot++) begin
-        term_q[i][slot] <= complex_term(fac_q[slot], amp_q[i][slot]);
+        level = level_q[i][(slot==3)?1 : slot];
+        tab   = tab_q[slot];
+        term_q[i][slot][0] <= TermW'($signed(tab[0][level[0]])) - TermW'($signed(tab[1][level[1]]));
+        term_q[i][slot][1] <= TermW'($signed(tab[0][level[1]])) + TermW'($signed(tab[1][level[0]]));
       end
     end
   end
