@@ -1408,6 +1408,17 @@ added and reported to ``vol_mon``.
 At ``NT = 1`` the only depth is the last, so the final metrics are the lane
 metrics of the ``M`` symbols, as in exact mode at ``NT = 1``.
 
+The last-depth unit (``vol_trellis_last``) folds the lanes of each pass to
+one least metric per symbol and keeps the least over the passes in a grid of
+256 metrics. An absent path enters the folds with the saturated metric, so a
+key needs no absent bit. It can then tie only a present path at the ceiling,
+whose metric is the same, and every symbol has a present path. The final
+passes (``vol_trellis_out``) send the first lane-wide part of the grid in the
+cycle that the grid is complete and keep only the rest for the passes that
+follow. At 256 lanes a grid takes one pass and nothing is kept. The drive
+holds last-depth steps apart by the final passes of the one before, so a grid
+never arrives while the last one is still being sent.
+
 Exhaustive reference
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1431,6 +1442,93 @@ every state fill an aligned block of ``S' * V`` indices. At the last depth
 the index is ``k * M + jI * L + jQ`` for the symbol of level pair
 ``(jI, jQ)``. Pass
 ``p`` of a step carries indices ``p * lanes`` to ``(p + 1) * lanes - 1``.
+
+Partial sum update
+~~~~~~~~~~~~~~~~~~
+
+The update (``vol_trellis_mac``) takes the 16 survivor slots of every step
+that has children and forms, per slot, the lane parts of the next depth:
+part 0 for the step's ordering and, where a shared depth is followed by two
+orderings, part 2 for the second one. Each part is computed whole from the
+symbols of the slot's path::
+
+    part = sat(sum_{j<=d} l_rj * s_j, 29)     r = d + 1, per part
+
+so no partial sum is stored between depths. Only the path symbols are kept.
+A step at depth 0 or 1 writes the symbols of its slots (its own symbol and,
+at depth 1, its parent's depth-0 symbol) into the symbol store, and a child
+reads the set of its parent there by context and parent step. The drive
+keeps the metrics and parts that the lanes read in its own survivor store.
+
+The factors ``l_rj`` of a step come from the table lines of up to three step
+pairs (its own, its parent's and its grandparent's). The update keeps the
+first three lines of an RE in registers and, as each line arrives, writes one
+word per context and step pair with every factor that the pair's two steps
+read at any layer count. The lines of an RE arrive back to back with rising
+index, so the buffered lines always belong to the RE being written. The
+positions of the word and the four factor slots that a step reads from it are
+constant tables built from the step table. Factor slots 0 to 2 are columns 0
+to 2 of part 0, and at depths 0 and 1 slots 2 and 3 are columns 0 and 1 of
+part 2. Lines of pairs 4 and 5 hold last-depth steps only and are not stored.
+
+.. list-table:: Stages of the partial sum update
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 0
+     - The select result arrives. The factor word of the step's pair and the
+       symbol set of its parent are read.
+   * - 1
+     - Each slot's symbol and parent slot are decoded from its state and
+       index, and the word position of each factor slot is looked up. The
+       memory words are registered.
+   * - 2
+     - The parent's symbols are picked per slot and the set's symbols are
+       written. Each of the step's four factors is multiplied by the
+       amplitude of every level into a table of 16 products per part, and
+       the levels of the symbols that the factor slots take are registered.
+   * - 3
+     - Each factor slot gives one complex term per survivor slot, from two
+       table entries per part and their sum.
+   * - 4
+     - Terms 0, 1 and (at depth 2) 2 form part 0, terms 2 and 3 form part 2.
+       Both are saturated to 29 bits.
+   * - 5
+     - The set goes to the drive with its present flags and metrics.
+
+A set's symbols are written in stage 2, three cycles before the drive learns
+that the set exists, so no child can read them earlier. The memories are
+read only through registers. With the drive's store write, a set is ready six
+cycles after its select result (``TrMacLatency``).
+
+.. list-table:: Stores of the trellis search units over 2,048 bits
+   :header-rows: 1
+   :widths: 18 14 12 32 24
+
+   * - Store
+     - Unit
+     - Words x bits
+     - Access
+     - Kind
+   * - ``u_fac_ram``
+     - ``vol_trellis_mac``
+     - 64 x 432
+     - One write per table line of pairs 0 to 3, one read per step in
+       stage 0
+     - register file macros with one read and one write port
+   * - ``u_sym_ram``
+     - ``vol_trellis_mac``
+     - 64 x 256
+     - One write per step at depth 0 or 1 in stage 2, one read per step
+       below depth 0 in stage 0
+     - register file macros with one read and one write port
+   * - ``grid_q``
+     - ``vol_trellis_last``
+     - 256 x 20
+     - Every pass of a last-depth step
+     - registers
 
 Linear mode
 -----------
@@ -1631,8 +1729,9 @@ the registers divide as follows.
      - Registers
      - Largest groups
    * - ``u_mac``
-     - 51,711
-     - ``m3_product_q`` (7,168), five part and sum stages of 3,968 each
+     - 13,173
+     - factor tables ``tab_q`` (3,712), terms ``term_q`` (3,836), parts
+       ``part_q`` (1,856), present flags and metrics (1,680)
    * - ``u_lanes``
      - 45,930
      - lane inputs ``lane_q`` (22,272), errors (7,680), base metrics
@@ -1645,19 +1744,26 @@ the registers divide as follows.
      - 21,109
      - merge tree data (18,704)
    * - ``u_last``
-     - 17,454
-     - grid (5,376) and the keys of the two fold stages (5,376 each)
+     - 16,686
+     - grid (5,120) and the keys of the two fold stages (5,120 each)
    * - ``u_out``
-     - 5,145
-     - grid of the final passes (5,120)
+     - 24
+     - pass count, header and recovery count
    * - top level
      - 1,235
      - side pipeline, copies of the lane owner and of the modulation
 
-The lanes, the selection tree, the partial sum update and the last depth
-drive no net wider than 905 pins (``stage1_step_q`` of the last depth, the
-modulation select of its second fold). The wider nets of the unit are set by
-the step buffers of ``vol_trellis_drive`` (see ``doc/known_issues.rst``).
+The instance figures of ``u_mac``, ``u_last`` and ``u_out`` come from a
+``make synth-units`` run of ``vol_trellis`` after the partial sum update and
+the final passes changed, with the other instances as in the table. That run
+has 134,421 registers and 71 macros, of which the update takes 11
+``fakeregfile_64x64`` (seven for the factor words, four for the symbols),
+where it took 58 ``fakeregfile_128x64`` before. The selection tree, the
+partial sum update, the last depth and the final passes drive no net wider
+than 1,025 pins (``stage1_step_q`` of the last depth, the modulation select of
+its second fold), and the update's widest is 773 pins (the modulation of its
+factor tables). The wider nets of the unit are set by the step buffers of
+``vol_trellis_drive`` (see ``doc/known_issues.rst``).
 
 Departures from the plan
 ------------------------
