@@ -490,6 +490,27 @@ module vol_trellis_mac
     $error("vol_trellis_mac: a factor of a step has no word position");
   end
 
+  // Lines of an RE follow each other with rising index, as the factor words assume
+  logic line_valid_q;
+  logic [TrCtxW+TrPairW-1:0] line_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= fac_we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    line_addr_q <= fac_addr_i;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fac_we_i &&
+                   fac_addr_i[TrPairW-1:0] != '0 |-> line_valid_q &&
+                   line_addr_q == fac_addr_i - 1'b1)
+  else $error("vol_trellis_mac: table line out of order");
+
   // Only steps that leave survivors arrive
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_info.exists &&
                    !in_info.last)
