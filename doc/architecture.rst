@@ -1837,16 +1837,23 @@ unit. The worst slack is given twice: by the synthesis tool's layout estimate,
 which counts buffers on wide nets, and with ideal clocks and unbuffered wires
 before repair. ``tools/README.rst`` describes the reports behind the figures.
 
-.. list-table:: Units synthesized alone at 3,125 ps (``make synth-units``)
+.. list-table:: Full design and units synthesized alone at 3,125 ps
    :header-rows: 1
 
-   * - Unit
+   * - Top
      - Cells
      - Registers
      - Macros
      - Area (um2)
      - Slack, layout estimate (ps)
      - Slack, ideal clocks (ps)
+   * - ``vol_top`` (``make synth``)
+     - 2,640,298
+     - 324,828
+     - 202
+     - 440,161
+     - +33
+     - -597
    * - ``vol_csr``
      - 8,379
      - 2,315
@@ -1869,12 +1876,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +31
      - -117
    * - ``vol_dma``
-     - 48,994
-     - 11,232
+     - 48,939
+     - 11,237
      - 11
-     - 8,803
-     - +433
-     - +324
+     - 8,802
+     - +452
+     - +331
    * - ``vol_ingest``
      - 166,154
      - 29,175
@@ -1911,53 +1918,48 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +27
      - -380
    * - ``vol_llr``
-     - 261,862
+     - 262,784
      - 44,864
      - 1
-     - 37,307
-     - +15
-     - -270
+     - 37,381
+     - +8
+     - -242
    * - ``vol_sweep``
-     - 424,082
+     - 427,330
      - 22,584
      - 34
-     - 56,333
-     - +28
-     - -264
+     - 56,511
+     - +40
+     - -421
    * - ``vol_trellis``
-     - 1,367,144
-     - 155,396
-     - 118
-     - 224,839
-     - +5
-     - -181
+     - 1,261,529
+     - 110,968
+     - 71
+     - 192,568
+     - +24
+     - -220
 
-The units add up to 380,478 registers. ``vol_sweep`` and ``vol_trellis`` were
-synthesized after their lane inputs were cut to one register and the sweep's
-stores were reorganized, ``vol_mf`` and ``vol_chol`` after their stores moved
-into RAM wrappers, the other units on the merged RTL just before, and
-``vol_llr`` before the depth-first step issue and the fixed job end reached
-it, which changed none of its storage. Before the per-RE records changed, the full design had
-552,331 registers (``make synth``). With the new records, and before the
-factor ring's stores moved into RAM wrappers, it had 3,057,662 cells, 472,146
-registers and 313 macros, and met 3,125 ps by the layout estimate with 26 ps to
-spare and missed by 410 ps with ideal clocks (``make synth``).
+The units are from ``make synth-units`` and add up to 328,137 registers and
+202 macros. The full design meets the register budget of 350,000 and misses
+the macro budget of 160 (see ``doc/known_issues.rst``). Apart from the reset
+synchronizer's output, no net of the full design drives more than 1,815 pins
+before buffering (a valid of the slicer in ``vol_llr``), counted through
+buffers and inverters. Replicated controls carry the ``keep`` attribute, and
+2,784 register bits of the full design are merged with equal ones, none of
+them a kept copy. By the layout estimate the latest path of the full design
+runs through the term sums of the whitening in ``vol_ingest``, and with ideal
+clocks through the rounding stage of substitution in ``vol_mf``
+(``step_work``).
 
 The issue of the factor ring starts from the registered copy of the next
 slot, so the select of the Gram slots is no longer on a path from the ring
 pointer. By the layout estimate the latest path of ``vol_chol`` now runs
 from the inverse pivot to ``s7_hi_q``, the product stage of the row. With
 ideal clocks it is in the depth-2 pivots of ``vol_chol_post``, from ``kf2_q``
-to ``f_q``. Its 31 macros are 22
-``fakeregfile_32x46`` (the block RAM of the ring and the channel RAM) and 9
-``fakeregfile_128x64`` (the row RAMs), and no net of the unit is wider than
-1,307 pins (``make synth-units``). The latest path of
-``vol_sweep`` with ideal clocks is the slice, from ``slice_q`` through the
-add of the feedback term and the threshold compares into ``level2_q``, and by
-the layout estimate it runs from the returning pass header through the table
-select to the lane inputs. No net of ``vol_sweep`` drives more than 1,446
-pins (the copies of the depth-2 choice). In ``vol_trellis``
-the registers divide as follows.
+to ``f_q``. The latest path of ``vol_sweep`` with ideal clocks is the slice,
+from ``slice_q`` through the add of the feedback term and the threshold
+compares into ``level2_q``. In ``vol_trellis`` the registers divide as
+follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1
@@ -1965,25 +1967,22 @@ the registers divide as follows.
    * - Instance
      - Registers
      - Largest groups
-   * - ``u_mac``
-     - 13,173
-     - factor tables ``tab_q`` (3,712), terms ``term_q`` (3,836), parts
-       ``part_q`` (1,856), present flags and metrics (1,680)
    * - ``u_lanes``
      - 45,930
-     - lane inputs ``lane_q`` (22,272, the only register of them), errors
-       (7,680), base metrics (5,632), metrics (5,120), pass tables ``tab_q``
-       (4,640)
-   * - ``u_drive``
-     - 12,812
-     - lane positions ``pos_q`` (3,123), ``set_buf_q`` (2,192), LLR
-       contexts (1,488)
+     - lane inputs ``lane_q`` (22,272, the only copy), errors (7,680), base
+       metrics (5,632), metrics (5,120), pass tables ``tab_q`` (4,640)
    * - ``u_select``
      - 21,109
      - merge tree data (18,704)
    * - ``u_last``
      - 16,686
      - grid (5,120) and the keys of the two fold stages (5,120 each)
+   * - ``u_mac``
+     - 13,173
+     - terms (3,840), product tables (3,712), parts (1,856)
+   * - ``u_drive``
+     - 12,811
+     - pass placement ``pos_q`` (3,122), set buffer (2,192)
    * - ``u_out``
      - 24
      - pass count, header and recovery count
@@ -1991,24 +1990,289 @@ the registers divide as follows.
      - 1,235
      - side pipeline, copies of the lane owner and of the modulation
 
-The instance figures of ``u_mac``, ``u_last`` and ``u_out`` come from a
-``make synth-units`` run of ``vol_trellis`` after the partial sum update and
-the final passes changed, with the other instances as in the table. That run
-has 134,421 registers and 71 macros, of which the update takes 11
-``fakeregfile_64x64`` (seven for the factor words, four for the symbols),
-where it took 58 ``fakeregfile_128x64`` before. The selection tree, the
-partial sum update, the last depth and the final passes drive no net wider
-than 1,025 pins (``stage1_step_q`` of the last depth, the modulation select of
-its second fold), and the update's widest is 773 pins (the modulation of its
-factor tables). The wider nets of the unit are set by the step buffers of
-``vol_trellis_drive`` (see ``doc/known_issues.rst``).
+Stores
+~~~~~~
 
-Apart from the reset, no net of ``vol_trellis`` drives more than 1,280 pins
-(the load enable copies ``load_q`` of the drive's slot buffers), counted
-through buffers and inverters. The macros of the unit are the survivor sets
-of the drive (35 of 128x64) and of the partial sum update (49 of 128x64), the
-update's factors (9 of 128x64), the drive's costs (10 of 64x64), targets (14
-of 64x64) and pivots (1 of 128x64).
+Every store of more than 2,048 bits is listed below with its organization in
+the full design (``make synth``). A store in registers is an addressed array
+of flip-flops, and a macro store sits behind ``vol_ram_1r1w`` (register file
+macros with one read and one write port) or ``vol_ram_sp`` (single-port
+SRAM macros). Rows used counts the words of a macro column that the store
+can address.
+
+.. list-table:: Stores over 2,048 bits at 256 lanes (``make synth``)
+   :header-rows: 1
+   :widths: 10 20 10 30 14 6 10
+
+   * - Unit
+     - Store
+     - Words x bits
+     - Ports and access schedule
+     - Kind
+     - Macros
+     - Rows used
+   * - ``vol_csr``
+     - ``u_queue_ram``
+     - 16 x 449
+     - 1R1W, one write per accepted push, one read per dequeue
+     - ``fakeregfile_32x46``
+     - 10
+     - 16 of 32
+   * - ``vol_seq``
+     - ``u_end.entry_q``
+     - 16 x 146
+     - Written at job start and by the counters, read at job end
+     - registers
+     - 0
+     - -
+   * - ``vol_dma``
+     - ``u_rd.u_buffer``
+     - 128 x 256
+     - 1R1W, one beat written per R handshake, one read per record beat
+     - ``fakeregfile_128x64``
+     - 4
+     - 128 of 128
+   * - ``vol_dma``
+     - ``u_rd`` stream windows ``window_q``
+     - 4 x 1,024
+     - Every record beat, per stream
+     - registers
+     - 0
+     - -
+   * - ``vol_dma``
+     - ``u_wr.u_beat_ram``
+     - 20 x 289
+     - 1R1W, one write per LLR or status beat, one read per W handshake
+     - ``fakeregfile_32x46``
+     - 7
+     - 20 of 32
+   * - ``vol_ingest``
+     - ``u_apply_est.slot_data_q``
+     - 4 x 768
+     - Written per result lane, read once per estimate
+     - registers
+     - 0
+     - -
+   * - ``vol_ingest``
+     - ``u_ctx_fifo``
+     - 4 x 675
+     - One push per group record, one pop per group
+     - registers
+     - 0
+     - -
+   * - ``vol_gram``
+     - ``u_prep.out_mem_q``
+     - 8 x 1,225
+     - Channel written at the last pair, Gram matrix four cycles later,
+       read by ``vol_chol`` as it takes the estimate
+     - registers
+     - 0
+     - -
+   * - ``vol_gram``
+     - ``u_mf.hs_q``
+     - 4 x 678
+     - Loaded from the channel response, read per layer
+     - registers
+     - 0
+     - -
+   * - ``vol_chol``
+     - ``u_hs_ram``
+     - 32 x 672
+     - 1R1W, written when the estimate enters the ring, read for the head
+       of the output queue
+     - ``fakeregfile_32x46``
+     - 15
+     - 32 of 32
+   * - ``vol_chol``
+     - ``g_row[r].u_row_ram``, ``r = 0 .. 3``
+     - 128 x (47 + 48 r)
+     - 1R1W, one row written per cycle as it is computed, the head reads
+       one ordering per cycle
+     - ``fakeregfile_128x64``
+     - 9
+     - 128 of 128
+   * - ``vol_chol``
+     - ``u_ring.u_work_ram``
+     - 16 x 315
+     - 1R1W, written at issue, read at stage 9 of the step
+     - ``fakeregfile_32x46``
+     - 7
+     - 16 of 32
+   * - ``vol_chol``
+     - ``u_ring.gram_q``
+     - 13 x 544
+     - Written at load, copied one cycle before each visit
+     - registers
+     - 0
+     - -
+   * - ``vol_chbuf``
+     - channel banks
+     - 48 x 256, 3 banks per half
+     - Single port, written by ``vol_chol``, read by port 0
+     - ``fakeram7_64x256``
+     - 6
+     - 48 of 64
+   * - ``vol_chbuf``
+     - factor banks
+     - 48 x 256, 10 banks per half
+     - Single port, written by ``vol_chol``, read by ports 1 and 2
+     - ``fakeram7_64x256``
+     - 20
+     - 48 of 64
+   * - ``vol_mf``
+     - ``u_result.u_row_ram``
+     - 56 x 308
+     - 1R1W, one ordering row written per cycle at the label stage, one
+       read per cycle after the RE's last join
+     - ``fakeregfile_64x64``
+     - 5
+     - 56 of 64
+   * - ``vol_mf``
+     - ``u_result.u_lin_ram``
+     - 14 x 224
+     - Written at a linear RE's join, read when its delivery starts
+     - registers
+     - 0
+     - -
+   * - ``vol_mf``
+     - ``u_row_store``
+     - 32 x 288
+     - 1R1W, written at issue, read 20 cycles later
+     - ``fakeregfile_32x46``
+     - 7
+     - 32 of 32
+   * - ``vol_mf``
+     - ``u_thr_store``
+     - 64 x 384
+     - 1R1W, written at issue, read 33 cycles later
+     - ``fakeregfile_64x64``
+     - 6
+     - 64 of 64
+   * - ``vol_mf``
+     - ``u_lin.u_lin_ram``
+     - 14 x 196
+     - Gains written at issue, read once for the unbiased estimate
+     - registers
+     - 0
+     - -
+   * - ``vol_mf``
+     - ``hold_fac_q``
+     - 2 x 2,086
+     - Loaded from the factor response in five parts, read at issue
+     - registers
+     - 0
+     - -
+   * - ``vol_llr``
+     - ``in_q``
+     - 2 x 1,175
+     - Written when ``vol_mf`` hands over an RE, read by the cost stage
+       until its join
+     - registers
+     - 0
+     - -
+   * - ``vol_llr``
+     - ``u_cost.rec_q`` with ``rec_thr_q``
+     - 6 x 1,073
+     - Written at the join, thresholds after the last line, read when the
+       lanes or ``vol_llr_lin`` take the record
+     - registers
+     - 0
+     - -
+   * - ``vol_llr``
+     - ``g_prior_col[*].u_prior_ram``
+     - 16 x 256
+     - One write per RE at the join, head read every cycle, popped once per
+       RE
+     - registers
+     - 0
+     - -
+   * - ``vol_llr``
+     - ``u_out.u_layer_ram``
+     - 84 x 64
+     - 1R1W, one write per layer as it leaves saturation, one read per
+       layer in RE order
+     - ``fakeregfile_128x64``
+     - 1
+     - 84 of 128
+   * - ``vol_sweep``
+     - ``u_line_ram``
+     - 16 x 780
+     - 1R1W, a line written in any cycle, a waiting record read ordering 0
+       then ordering 1
+     - ``fakeregfile_32x46``
+     - 17
+     - 16 of 32
+   * - ``vol_sweep``
+     - ``u_slice_ram``
+     - 16 x 780
+     - As ``u_line_ram``, for the slice items
+     - ``fakeregfile_32x46``
+     - 17
+     - 16 of 32
+   * - ``vol_sweep``
+     - ``part_q``
+     - 4 x 4,668
+     - Part 0 written on the first read, part 1 at accept, read every pass
+     - registers
+     - 0
+     - -
+   * - ``vol_trellis``
+     - ``u_drive.u_set_ram``
+     - 128 x 2,192
+     - 1R1W, written per stored set, read at each step start
+     - ``fakeregfile_128x64``
+     - 35
+     - 128 of 128
+   * - ``vol_trellis``
+     - ``u_drive.u_target_ram``
+     - 16 x 896
+     - 1R1W, written at RE start, read at a step's first pass
+     - ``fakeregfile_64x64``
+     - 14
+     - 16 of 64
+   * - ``vol_trellis``
+     - ``u_drive.u_cost_ram``
+     - 64 x 640
+     - 1R1W, written per table line, read at a first pass
+     - ``fakeregfile_64x64``
+     - 10
+     - 64 of 64
+   * - ``vol_trellis``
+     - ``u_mac.u_fac_ram``
+     - 64 x 432
+     - 1R1W, one write per table line of pairs 0 to 3, one read per step
+     - ``fakeregfile_64x64``
+     - 7
+     - 64 of 64
+   * - ``vol_trellis``
+     - ``u_mac.u_sym_ram``
+     - 64 x 256
+     - 1R1W, one write per step whose children have children, one read per
+       step below depth 0
+     - ``fakeregfile_64x64``
+     - 4
+     - 64 of 64
+   * - ``vol_trellis``
+     - ``u_last.grid_q``
+     - 256 x 20
+     - Every pass of a last-depth step, read by the final passes
+     - registers
+     - 0
+     - -
+   * - ``vol_trellis``
+     - ``u_lanes`` lane inputs ``lane_q`` and pass tables ``tab_q``
+     - 256 x 87 and 4 x 1,160
+     - Loaded every cycle
+     - registers
+     - 0
+     - -
+
+The full design has 202 macros against the budget of 160. The drive's survivor
+sets (35 instances), the sweep's two table stores at half depth (34) and the
+drive's targets at a quarter depth (14) are the next candidates: the sweep's
+stores could share one instance at two address ranges if their reads were
+split over two cycles, and the targets could be folded over four rows with a
+four-cycle write.
 
 Departures from the plan
 ------------------------

@@ -16,17 +16,23 @@ Features not built
      - State
    * - Proofs only bounded
      - The write path (``dma_wr_bmc14``) is proved to a depth of 14 cycles
-       only, because its properties have no inductive set, and a full
-       16-beat burst and the error window after it need far more cycles than
-       a bounded run can reach. The byte order of the LLR packer
-       (``llr_pack_bytes_bmc4``) is proved to a depth of 4, because its
-       induction step did not finish, so it rests mainly on the simulation of
-       the same bind module. The packer's strobes, chunk ends and byte counts
-       are proved unbounded. In the top-level runs the cover of a pop from a
-       full matched-filter FIFO never fires.
-   * - Layout
-     - The ``pnr`` make target does not exist, so the routed layout and its
-       equivalence check have not been run.
+       only. Its properties have no inductive set, and an induction run of
+       depth 3 fails its step within seconds. A full 16-beat burst and the
+       error window after it need about 35 and more than 50 cycles, beyond
+       any bounded run that fits the CI time. The byte order of the LLR
+       packer (``llr_pack_bytes_bmc4``) is proved to a depth of 4. Its
+       induction step did not finish in 15 minutes with yices or bitwuzla,
+       nor in 10 with ``abc pdr``, and the depth of 6 that would cover every
+       packer state was not reached. Both rest mainly on the simulation of
+       the same bind modules. The packer's strobes, chunk ends and byte
+       counts are proved unbounded.
+   * - Layout of the whole block
+     - Only ``vol_csr``, ``vol_seq``, ``vol_dma`` and ``vol_mon`` have been
+       placed and routed (``make pnr``) and proved equal to their RTL
+       (``make pnr-equivalence``). The other eight units and the 64-lane
+       layout build have not been laid out, because their storage changed
+       until the netlist that the layout needs was settled. Gate-level runs
+       of a routed netlist have not been written.
 
 Failing tests
 -------------
@@ -86,25 +92,31 @@ Missed targets
 
    * - Target
      - Best figure
-   * - Register budget of 350,000 at 256 lanes
-     - The units synthesized alone add up to about 420,000 registers: 178,741
-       in ``vol_trellis``, 44,864 in ``vol_llr``, 45,552 in ``vol_sweep``,
-       40,462 in ``vol_mf``, 34,977 in ``vol_chol``, 29,175 in
-       ``vol_ingest``, 20,728 in ``vol_gram``, 11,232 in ``vol_dma`` and
-       14,789 in ``vol_seq``, ``vol_mon``, ``vol_csr`` and ``vol_chbuf``
-       (``make synth-units``, run on each unit after its last change of this
-       version except ``vol_trellis``, which was run before
-       the depth-first issue and the narrow records reached it). The per-RE records no longer carry
-       group data and the stores of ``vol_dma``, ``vol_chol`` and ``vol_mf``
-       sit in RAM wrappers, which took the sum down from about 552,000. The
-       full design had 472,146 registers before the factor ring's stores
-       moved (``make synth``). The
-       next cuts are known: the lane inputs are registered three times
-       (``lane_q`` of ``vol_sweep`` and of the trellis drive, 21,760 and
-       22,272 bits, and the lanes' own input registers, 22,272), where one
-       register after the owner select would do, the selection tree holds
-       18,704 bits, and the MAC array's pipeline (51,711) carries every
-       survivor's partial sums through seven stages.
+   * - Macro budget of 160 at 256 lanes
+     - 202 macros in the full design (``make synth``), down from 461. The
+       register budget is met with 324,828 registers. The RAM wrappers now
+       charge every instance a fixed cost beside its footprint, and the
+       stores of ``vol_chol``, ``vol_mf``, ``vol_llr``, ``vol_sweep`` and
+       the trellis update were cut to the bits that later steps read and
+       packed into fuller instances. The largest groups left are the
+       survivor sets of the trellis drive (35 ``fakeregfile_128x64``, full),
+       the sweep's line and slice stores (17 ``fakeregfile_32x46`` each, at
+       half depth), the channel store of ``vol_chol`` (15) and the drive's
+       targets (14 ``fakeregfile_64x64`` at a quarter of their depth). The
+       table of stores in ``doc/architecture.rst`` gives each one. The Gram
+       unit's output queue (9,792 bits) and the sweep's lane slots (18,176)
+       stay in registers.
+   * - Router violations in ``vol_dma``
+     - 377 violations on M4 at the pin edge of one ``fakeregfile_128x64`` of
+       the read buffer (``make pnr``), between the wires to its pins and the
+       macro's own supply rails, which end 0.024 um from the pin column where
+       the end-to-end rule asks for 0.04 um. The macro placer sets two buffer
+       macros side by side at the 2 um halo, so the nets of the first macro
+       cross over the second. A core utilization of 30% gave the same
+       pattern (387). With a 4 um halo the unit routes clean with setup
+       +192 ps and hold +23 ps, but the RAM wrappers count a 2 um halo in
+       their shape choice, so that change waits for the layout of the full
+       block. Timing is met at the 2 um halo (setup +286 ps, hold +17 ps).
    * - ``.ci/run`` within 60 minutes on two processors
      - Not measured on two processors. ``.ci/run`` on a clean clone with
        eight processors took 2,031 s and 8,092 processor seconds (``make
@@ -158,47 +170,45 @@ Weaknesses
        ``DELTA`` 16, 11 at 0x400). The pivots are floored and flagged as
        specified, and the RTL matches the model, but such a group's LLRs are
        not those of exact whitening.
-   * - Wide nets of the trellis lane drive
-     - In ``vol_trellis`` synthesized alone (``make synth-units``), the
-       nets below still drive thousands of pins, counted through the buffers
-       and inverters of synthesis. The router must build a tree on each of
-       them. The fix is the same as for the lane owner, a registered copy per
-       group of lanes.
-
-       * ``b_q`` with ``b_valid_q`` of the drive (5,832 pins);
-       * ``c_q`` with ``c_valid_q`` (3,190 pins), single bits of ``c_q`` (up
-         to 2,879 pins each) and the decode of ``c_q[36:35]`` (2,902 pins).
    * - Arrays read past their end in the netlist
      - The synthesis front end still warns that reads of arrays whose size is
        not a power of two can pass their end in ``vol_chol``, ``vol_chbuf``
        and the register arrays of ``vol_ram_sp`` and ``vol_ram_1r1w`` (depths
-       such as 6, 13, 14, 20 and 48). Their pointers wrap or are checked by assertions, so no such
+       such as 6, 13, 14, 20 and 48, and the output queue of ``vol_chol``). Their pointers wrap or are checked by assertions, so no such
        read happens in operation, but the netlist is free to return any value
        there. The other units' arrays were padded to their index range.
    * - Timing margin
      - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
-       layout estimate, with 5 to 799 ps to spare (``make synth-units``).
-       With ideal clocks and unbuffered wires before repair the worst paths
-       miss: by 1,164 ps in ``vol_chol``, from the ring pointer through the
-       select of the Gram slots and the permutation into ``s1_col_q``, whose
-       unbuffered fan-out dominates it (reading the selected slot into a
-       register a cycle ahead would take the select off the path), by 353 ps
-       in ``vol_mf`` (the rounding stage of substitution), by 301 ps in
-       ``vol_gram`` (the high partial products of the matched filter), by
-       270 ps in ``vol_llr``, by 231 ps in ``vol_sweep``
-       and by 189 ps in ``vol_trellis``. The full design, synthesized before
-       the factor ring's stores moved, meets by the layout estimate with 26
-       ps to spare, and with ideal clocks misses by 410 ps in the rounding
-       stage of substitution in ``vol_mf``, with a total negative slack of
-       1,549 ns (``make synth``). The ready chain from the LLR stage
-       back into the matched-filter FIFO is gone, because ``vol_llr`` takes
-       its records through a registered input FIFO. No routed layout exists
-       yet, so none of these figures is a timing verdict.
-   * - Macro count of the RAM wrappers
-     - The wrappers pick each macro shape by its footprint with the
-       placement halo, so shallow stores become many narrow register-file
-       macros: 148 ``fakeregfile_32x46`` in ``vol_chol`` (stores of 6 and 13
-       words) and 68 in ``vol_mf``. A slice store of the sweep that would
-       have taken 90 two-word macros was left in registers. The shape rule
-       needs a cost per instance so that few, wide macros win, which the
-       layout will need.
+       layout estimate, with 4 to 802 ps to spare, and the full design meets
+       it with 33 ps (``make synth-units``, ``make synth``). With ideal
+       clocks and unbuffered wires before repair the worst paths miss: in
+       the full design by 597 ps in the rounding stage of substitution in
+       ``vol_mf`` (``step_work``), with a total negative slack of 678 ns; in
+       the units alone by 421 ps in ``vol_sweep`` (the slice, from
+       ``slice_q`` through the feedback add and the threshold compares), 391
+       ps in ``vol_chol`` (the depth-2 pivots of ``vol_chol_post``), 380 ps
+       in ``vol_mf``, 244 ps in ``vol_gram``, 242 ps in ``vol_llr`` and 220
+       ps in ``vol_trellis``. The path from the factor ring's pointer through
+       the Gram slot select is gone. Only four small units have been routed,
+       so none of these figures of the large units is a timing verdict.
+   * - Logic after a macro read in the sweep
+     - The sweep builds the level tables of a lane slot from the read data of
+       its line and slice stores in the same cycle, which breaks the rule
+       that no logic follows a macro read. The unit meets 3,125 ps by the
+       layout estimate with 40 ps to spare (``make synth-units``), but the
+       macro's output delay sits on that path.
+   * - Drain of the factor unit's output queue
+     - The head of the output queue of ``vol_chol`` reads one ordering per
+       cycle, so a queue that backed up behind the factor buffer drains at one
+       entry per ``NT + 1`` cycles instead of one per cycle. No throughput test
+       shows a change, but the margin at one estimate per 4 cycles is one
+       cycle at ``NT = 2``.
+   * - Working matrix store of the factor ring
+     - The store of the working matrix block has 16 words of 315 bits for 13
+       slots, because the slot index has 16 values. At 13 words it would stay
+       in registers under the wrappers' 4,096-bit threshold; at 16 it takes 7
+       ``fakeregfile_32x46`` at half depth and saves about 4,400 registers.
+   * - Hold through XOR2x2 and XNOR2x2 at the fast corner
+     - The platform's fast-corner library has no timing arc from A to Y of
+       these two cells, so the timer skips hold paths through them at that
+       corner (23 such cells in ``vol_mon``, ``make pnr``).
