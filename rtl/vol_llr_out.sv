@@ -714,6 +714,35 @@ module vol_llr_out
                    rec_push |-> (asm_done_q | (MaxLayers'(1) << bit_info_q[4].layer))
                    == MaxLayers'((1 << bit_info_q[4].nt) - 1))
   else $error("vol_llr_out: RE left with a layer missing");
+
+  // Track the slots that hold unread layers
+  // A slot is taken by the first layer of its RE and freed by the read of its last layer.
+  logic [Slots-1:0] slot_held_q;
+  int unsigned slot_count_q;
+  logic slot_take;
+  assign slot_take = bit_valid_q[4] && asm_done_q == '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_held_q  <= '0;
+      slot_count_q <= 0;
+    end else begin
+      if (fetch_last) begin
+        slot_held_q[fetch_slot_q] <= 1'b0;
+      end
+      if (slot_take) begin
+        slot_held_q[rec_write_q] <= 1'b1;
+      end
+      slot_count_q <= slot_count_q + 32'(slot_take) - 32'(fetch_last);
+    end
+  end
+
+  // No slot written while it holds unread layers, and no more REs than slots
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_take |-> !slot_held_q[rec_write_q])
+  else $error("vol_llr_out: RE written into slot %0d with unread layers", rec_write_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_count_q <= Slots)
+  else $error("vol_llr_out: %0d REs in a queue of %0d slots", slot_count_q, Slots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> slot_held_q[fetch_slot_q])
+  else $error("vol_llr_out: layers read from a free slot");
 `endif
 
 endmodule
