@@ -1757,9 +1757,23 @@ assembly. An RE reaches the packer ``NT + 4`` cycles after its last layer
 leaves the saturation, where it took one cycle when the queue held whole REs
 in registers. The reads of the next RE overlap with the wait for the packer.
 
-The queue has ``LaneReInFlight + 5`` slots. The output stage grants an RE to
-the lanes only while the queue can take it and every RE already in the lanes,
-so the queue never overflows.
+The queue has ``LaneReInFlight + 5`` slots (21). An RE takes its place when
+its first final pass or linear layer reaches the output stage and gives it up
+when the packer takes the RE. The output stage counts these REs
+(``reserved_q``) and asserts the grant (``re_credit_o``) while the count plus
+``LaneReInFlight + 1`` fits in the slots, that is, while at most four REs hold
+a place. The sweep, the trellis search and ``vol_llr_lin`` start an RE only
+under the grant, and each has at most ``LaneReInFlight`` started REs that have
+not yet reached the output stage. ``vol_llr_lin`` counts its REs against this
+limit (``re_flight_q``) as the lanes count theirs. Lane REs and linear REs are
+never under way together, because a linear RE starts only once the lanes are
+empty and a lane RE is sent only once ``vol_llr_lin`` is empty. The sweep and
+the trellis search take turns in the same way. When the write channel holds
+off the packer, the grant falls and the REs already started still find free
+slots, so a slot is written again only after every layer it holds has been
+read. Assertions at the end of ``vol_llr_out`` check the count, that no slot
+is written while it holds unread layers, and that no more REs hold layers than
+there are slots.
 
 Stores and wide controls
 ~~~~~~~~~~~~~~~~~~~~~~~~
