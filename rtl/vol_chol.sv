@@ -634,6 +634,30 @@ module vol_chol
                    (in_seq - head_seq_q) <= EntryW'(RingSlots + OutDepth))
   else $error("vol_chol: entry store overrun");
 
+  // Mark the places that hold an estimate
+  logic [Entries-1:0] place_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_held_q <= '0;
+    end else begin
+      if (wr_fire) begin
+        place_held_q[head_seq_q] <= 1'b0;
+      end
+      if (gram_fire) begin
+        place_held_q[in_seq] <= 1'b1;
+      end
+    end
+  end
+
+  // A place is taken only when free, and rows and writes find it held
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gram_fire |-> !place_held_q[in_seq])
+  else $error("vol_chol: place allocated while held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid |-> place_held_q[row_seq])
+  else $error("vol_chol: row written to a free place");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |-> place_held_q[head_seq_q])
+  else $error("vol_chol: entry written from a free place");
+
   // Results come back in the order of retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid |-> !out_done_q[post_tag])
   else $error("vol_chol: result for a finished entry");

@@ -969,6 +969,36 @@ module vol_chol_ring
   // Hold the input until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |=> in_valid_i)
   else $error("vol_chol_ring: input withdrawn");
+
+  // Count the rows written per slot since its estimate entered
+  logic [Slots-1:0][StepW-1:0] rows_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_done_q <= '0;
+    end else begin
+      if (s8_valid_q) begin
+        rows_done_q[s8_tag_q.slot] <= rows_done_q[s8_tag_q.slot] + 1'b1;
+      end
+      if (load_new) begin
+        rows_done_q[ptr_q] <= '0;
+      end
+    end
+  end
+
+  // A busy slot takes a new estimate only in the visit that retires the old one
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_new |-> !busy_q[ptr_q] || retire)
+  else $error("vol_chol_ring: new estimate over one that has not retired");
+
+  // An estimate retires only after its last row, and its slot takes no row,
+  // saved pivot or l_21 between that row and the retirement
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire |-> rows_done_q[ptr_q] == nsteps_q[ptr_q])
+  else $error("vol_chol_ring: retire before the last row");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s8_valid_q |-> busy_q[s8_tag_q.slot] &&
+                   rows_done_q[s8_tag_q.slot] != nsteps_q[s8_tag_q.slot])
+  else $error("vol_chol_ring: dsave_q written while its estimate waits to retire");
 `endif
 
 endmodule
