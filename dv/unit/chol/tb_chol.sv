@@ -175,6 +175,8 @@ module tb_chol;
   int failed;
   int dump_fd;
   int ready_pct;
+  logic ready_hold;
+  int places_peak;
   longint cycle;
   longint first_wr_cycle;
   longint last_wr_cycle;
@@ -468,7 +470,7 @@ module tb_chol;
   // Randomize the downstream ready signals
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    wr_ready <= ($urandom_range(99) < ready_pct);
+    wr_ready <= !ready_hold && ($urandom_range(99) < ready_pct);
     const_ready <= ($urandom_range(99) < ready_pct);
   end
 
@@ -789,6 +791,64 @@ module tb_chol;
     end
   endtask
 
+  // Track the most places of the entry store in use at once
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int in_use;
+      in_use = int'(u_chol.in_seq - u_chol.head_seq_q);
+      if (in_use > places_peak) places_peak = in_use;
+    end
+  end
+
+  // Hold the entry write ready low for a number of cycles, once a number of
+  // entries have been written
+  task automatic hold_ready_at(input int entries, input int cycles);
+    while (wr_count < entries) @(posedge clk);
+    $display("tb_chol: write ready held low for %0d cycles after entry %0d", cycles, entries);
+    ready_hold = 1'b1;
+    repeat (cycles) @(posedge clk);
+    ready_hold = 1'b0;
+  endtask
+
+  // Fill the output queue in the middle of a group, so that the ring waits to retire
+  task automatic run_held_group(input int nt, input vol_mode_e mode, input vol_mod_e modulation,
+                                input int hold_cycles);
+    int failed_before;
+    failed_before = failed;
+    ready_pct = 100;
+    fork
+      run_group(nt, 4, mode, modulation, GroupSc, -1, 0);
+      hold_ready_at(wr_count + 8, hold_cycles);
+    join
+    wait_drained();
+    $display("tb_chol: NT %0d mode %0d with the queue full: %0d failed", nt, int'(mode),
+             failed - failed_before);
+  endtask
+
+  // Send NT 4 estimates and then NT 1 and NT 2 estimates without a gap, and
+  // hold the write ready low when the last NT 4 entry is at the head
+  task automatic run_mixed_groups(input int hold_cycles, input int pct);
+    vol_grp_hdr_t headers[$];
+    int failed_before;
+    failed_before = failed;
+    ready_pct = pct;
+    places_peak = 0;
+    headers.push_back(make_header(4, 4, ModeTrellis, Mod16Qam, 12, -1));
+    headers.push_back(make_header(1, 4, ModeTrellis, Mod16Qam, GroupSc, -1));
+    headers.push_back(make_header(2, 4, ModeTrellis, Mod16Qam, GroupSc, -1));
+    headers.push_back(make_header(4, 4, ModeTrellis, Mod16Qam, 12, -1));
+    headers.push_back(make_header(2, 4, ModeExact, Mod64Qam, GroupSc, -1));
+    headers.push_back(make_header(1, 4, ModeExact, Mod64Qam, GroupSc, -1));
+    fork
+      foreach (headers[group]) send_header(headers[group]);
+      foreach (headers[group]) send_estimates(headers[group], -1, 0);
+      hold_ready_at(wr_count + 11, hold_cycles);
+    join
+    wait_drained();
+    $display("tb_chol: NT 4 then NT 1 and 2, ready %0d%%: %0d failed, at most %0d places in use",
+             pct, failed - failed_before, places_peak);
+  endtask
+
   initial begin
     string dump_name;
     int groups;
@@ -799,6 +859,8 @@ module tb_chol;
     failed = 0;
     cycle = 0;
     ready_pct = 100;
+    ready_hold = 1'b0;
+    places_peak = 0;
     half_next = 1'b0;
     jseq_next = 0;
     wr_count = 0;
@@ -862,7 +924,18 @@ module tb_chol;
     measure_switch(3, ModeTrellis, 12, 3, 12);
     measure_switch(4, ModeTrellis, 12, 3, 12);
 
+    // Close the dump first, because the factor check covers the groups above
     if (dump_fd != 0) $fclose(dump_fd);
+    dump_fd = 0;
+
+    // Output queue full and estimates of mixed sizes
+    $display("tb_chol: write ready held low");
+    run_held_group(2, ModeTrellis, Mod64Qam, 300);
+    run_held_group(2, ModeExact, Mod64Qam, 300);
+    run_held_group(4, ModeTrellis, Mod16Qam, 300);
+    run_mixed_groups(200, 100);
+    run_mixed_groups(60, 70);
+
     $display("tb_chol: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_chol: FAILED");
     $finish;
