@@ -673,6 +673,27 @@ cycle, so each slot comes round every 13 cycles. A step is issued when its
 slot is visited. Its row leaves the pipeline at stage 8 and its Schur update
 at stage 11, two cycles before the slot comes round again.
 
+An estimate enters a slot that is idle or that retires its estimate in the
+same visit, and it stays there until it retires. It issues one step per visit,
+1, 4, 8 or 12 steps at ``NT`` of 1 to 4. It retires at the first visit after
+its last step at which it is the oldest estimate in the ring and the output
+queue has an entry free for it, and the slot can take the next estimate in
+that visit. At ``NT = 2`` a slot thus takes an estimate every 52 cycles (four
+visits to issue and the fifth to retire), and the 13 slots take one estimate
+every 4 cycles. At ``NT = 4`` a slot takes one every 156 cycles, and the ring
+one every 12 cycles.
+
+An estimate that cannot retire keeps its slot busy. This happens when the
+output queue is full because ``vol_chbuf`` holds the write, and when an older
+estimate is still issuing steps (an ``NT = 1`` estimate behind the last one of
+an ``NT = 4`` job). A visit to a busy slot that does not retire refuses the
+Gram input, so new estimates stop entering once the free slots are used up,
+while the other estimates go on issuing steps. The saved pivots, ``l_21`` and
+inverse pivots of a slot are read into the retirement registers in the cycle
+that retires the estimate. The next estimate of the slot writes them no
+earlier than stage 8 of its first step, so the gain never reads values of
+another estimate.
+
 The context of the slot that is visited next is copied into registers one
 cycle ahead: its busy flag, step, step count, sequence number, layer count,
 loading and Gram matrix. The issue therefore starts from registers, and the
@@ -691,10 +712,16 @@ therefore never stored in a RAM.
 The channel and the rows of the factors are kept per estimate rather than per
 slot, from the estimate's entry into the ring until its write to
 ``vol_chbuf``. Their RAMs are addressed by the estimate's place in entry
-order. The ring and the output queue hold at most 19 estimates, so 32 places
-never wrap onto one in use. Each depth has one row RAM, in which the four
-orderings of an estimate lie at four consecutive addresses, and a row is
-written once, in the cycle after the step computes it.
+order, counted modulo 32. Estimates retire in entry order, and the output
+queue writes them in that order, so the places in use form one run from the
+head of the queue to the next place to be taken. The run holds at most 19
+estimates, one per slot and at most 6 retired and not yet written, because the
+ring retires only into a free queue entry and counts a retirement in flight as
+taken. A place is therefore never taken while it is in use, however long
+``vol_chbuf`` holds the write, because a held write stops retirement first and
+entry after it. Each depth has one row RAM, in which the four orderings of an
+estimate lie at four consecutive addresses, and a row is written once, in the
+cycle after the step computes it.
 
 When an estimate is at the head of the output queue, its rows are read into
 the head registers one ordering per cycle, ``NT`` cycles in all. A row that an
@@ -761,7 +788,10 @@ returns undefined data, and no logic may follow a RAM read in the same cycle.
 The block RAM is never read at the slot being issued, and the rows of an
 estimate are all written before it retires, so the head never reads a place
 being written. The assertions in ``vol_chol_ring`` and ``vol_chol`` check
-both rules. The block goes from its RAM into ``work_head_q``, the rows into
+both rules. They also check that a busy slot takes a new estimate only in
+the visit that retires the old one, that no row of an estimate is written
+between its last row and its retirement, and that a place is taken only when
+it is free. The block goes from its RAM into ``work_head_q``, the rows into
 the head registers, and the channel to ``vol_chbuf``, each without logic in
 between.
 

@@ -358,9 +358,9 @@ module vol_chol
   // ---------------------------------------------------------------------------
 
   // The channel and the factor rows are kept per estimate, at the estimate's
-  // place in entry order, from its entry into the ring until its write. The
-  // ring and the output queue hold at most 19 estimates, so 32 places never
-  // wrap onto one in use.
+  // place in entry order, from its entry into the ring until its write.
+  // Estimates retire in entry order, and the ring and the output queue hold
+  // at most 19, so 32 places never wrap onto one in use.
   typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_t;
 
   logic [EntryW-1:0] head_seq_q;
