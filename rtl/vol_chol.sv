@@ -358,9 +358,9 @@ module vol_chol
   // ---------------------------------------------------------------------------
 
   // The channel and the factor rows are kept per estimate, at the estimate's
-  // place in entry order, from its entry into the ring until its write. The
-  // ring and the output queue hold at most 19 estimates, so 32 places never
-  // wrap onto one in use.
+  // place in entry order, from its entry into the ring until its write.
+  // Estimates retire in entry order, and the ring and the output queue hold
+  // at most 19, so 32 places never wrap onto one in use.
   typedef logic [MaxAnt-1:0][MaxLayers-1:0][1:0][HsW-1:0] hs_t;
 
   logic [EntryW-1:0] head_seq_q;
@@ -633,6 +633,30 @@ module vol_chol
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (in_seq - head_seq_q) <= EntryW'(RingSlots + OutDepth))
   else $error("vol_chol: entry store overrun");
+
+  // Mark the places that hold an estimate
+  logic [Entries-1:0] place_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_held_q <= '0;
+    end else begin
+      if (wr_fire) begin
+        place_held_q[head_seq_q] <= 1'b0;
+      end
+      if (gram_fire) begin
+        place_held_q[in_seq] <= 1'b1;
+      end
+    end
+  end
+
+  // A place is taken only when free, and rows and writes find it held
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gram_fire |-> !place_held_q[in_seq])
+  else $error("vol_chol: place allocated while held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid |-> place_held_q[row_seq])
+  else $error("vol_chol: row written to a free place");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |-> place_held_q[head_seq_q])
+  else $error("vol_chol: entry written from a free place");
 
   // Results come back in the order of retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid |-> !out_done_q[post_tag])
