@@ -361,6 +361,18 @@ module vol_trellis
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mode_trellis_q |-> !drive_pass_valid &&
                    drive_idle)
   else $error("vol_trellis: search pass while the sweep owns the lanes");
+  // The old owner has left the lanes and the final passes before the owner changes
+  // The drive is idle only after the final pass that releases its last context, and the sweep
+  // has no open RE only after the last final pass of every ordering it took.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mode_trellis_q |-> !out_valid &&
+                   !last_valid && !select_valid)
+  else $error("vol_trellis: search result while the sweep owns the lanes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_trellis_q && lane_res_valid |->
+                   side_valid_q[LaneLatency-1])
+  else $error("vol_trellis: sweep result while the search owns the lanes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owner_switch |-> !lane_pass_valid &&
+                   side_valid_q == '0 && !lane_res_valid)
+  else $error("vol_trellis: lane owner changed with passes in the lanes");
   assert property (@(posedge clk_i) disable iff (!rst_ni) exact_done |-> exact_open_q != '0)
   else $error("vol_trellis: exact result without an open RE");
 

@@ -820,7 +820,11 @@ module vol_trellis_drive
 
   // Passes of a step leave on consecutive cycles
   assert property (@(posedge clk_i) disable iff (!rst_ni) a_valid_q && !a_pass_end |=> a_valid_q &&
-                   !a_q.first)
+                   !a_q.first && $stable(
+      a_q.meta
+  ) && a_q.pass == $past(
+      a_q.pass
+  ) + 1'b1)
   else $error("vol_trellis_drive: step passes broken up");
 `endif
 

@@ -525,6 +525,43 @@ module vol_trellis_mac
                    {in_meta_i.ctx, in_parent[1:0]} != {step_q[2].meta.ctx, step_q[2].meta.step[1:0]})
   else $error("vol_trellis_mac: symbol read of a set being written");
 
+  // Every step below depth 0 that leaves survivors reads a stored set, at every layer count
+  // Sets of index 4 and above are not written, so no set reaches the words of another context.
+  function automatic bit parents_stored();
+    // verilator lint_off UNUSEDSIGNAL
+    vol_tr_step_t info;
+    // verilator lint_on UNUSEDSIGNAL
+    for (int nt = 1; nt <= MaxLayers; nt++) begin
+      for (int step = 0; step < TrSteps; step++) begin
+        info = step_info(3'(nt), TrStepW'(step));
+        if (info.exists && !info.last && info.depth != 2'd0 && 32'(info.parent) >= StoredSets) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!parents_stored()) begin : g_parent_check
+    $error("vol_trellis_mac: a parent set lies outside the symbol store");
+  end
+
+  // Factor slots of columns above the step's depth read no factor, so their terms are zero
+  function automatic bit column_above(logic [1:0] depth, int slot);
+    int col;
+    if (slot <= 1) col = slot;
+    else if (depth == 2'd2) col = (slot == 2) ? 2 : 3;
+    else col = slot - 2;
+    return col > int'(depth);
+  endfunction
+
+  for (genvar slot = 0; slot < FacSlots; slot++) begin : g_column_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] && column_above(
+        step_q[2].depth, slot
+    ) |-> !route_q[slot].valid)
+    else $error("vol_trellis_mac: factor of a column above the step's depth");
+  end
+
   // Every survivor's parent slot exists
   for (genvar i = 0; i < TrSlots; i++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] && surv_q[2][i].present &&
