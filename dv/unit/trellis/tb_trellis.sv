@@ -1011,6 +1011,25 @@ module tb_trellis;
     end
   endtask
 
+  // Alternate single trellis and exact REs, so that the lanes change owner after every RE
+  // The exact REs take one and two layers in turn, and each RE is a job of its own.
+  task automatic plan_handover(int count);
+    for (int i = 0; i < count; i++) begin
+      int nt = 1 + i % 4;
+      int modulation = int'($urandom_range(0, 3));
+      int u = random_u(modulation);
+      int p = int'($urandom_range(1, 16 / u));
+      next_jseq = (next_jseq + 1) % 16;
+      plan.push_back(
+          make_trellis_re(
+          next_index, next_jseq, nt, modulation, u, p, $urandom_range(0, 1) != 0, StyleLattice));
+      next_index++;
+      next_jseq = (next_jseq + 1) % 16;
+      plan.push_back(make_exact_re(next_index, next_jseq, 1 + i % 2, int'($urandom_range(0, 3))));
+      next_index++;
+    end
+  endtask
+
   // Print the accepted rate of one shape with back-to-back input, then feed it at its slot
   // and count stalls
   task automatic run_rate(int nt, int modulation, int u, int p);
@@ -1067,6 +1086,10 @@ module tb_trellis;
     // Show that exact mode still passes through
     plan_random(30, 100);
     run_plan("exact mode through the trellis unit", 80, 80);
+
+    // Hand the lanes over after every RE
+    plan_handover(16);
+    run_plan("single REs of alternating mode", 100, 100);
 
     // Run the directed trellis cases
     plan_every_shape();
