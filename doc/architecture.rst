@@ -286,11 +286,13 @@ give ``L = 12``.
 
 The trellis drive issues one pass per cycle, so at ``L = 12`` it has no spare
 cycle. Among the steps whose parents are stored, it takes the lowest depth
-first, then the oldest context, then the lowest step. When REs arrive 12
-cycles apart, every depth but the last issues at a fixed time after its RE is
-taken, and the last depth, whose steps go in RE order, takes the remaining
-cycles. Every RE of such a stream then has the same time from its start to its
-last final pass. The last REs of a stream finish sooner, because no younger RE
+first, then the oldest context, then the lowest step. The choice is made per
+step, in the cycle of the last pass of the step before, so the passes of a
+step always issue on consecutive cycles and no pass of another step comes
+between them. When REs arrive 12 cycles apart, every depth but the last
+issues at a fixed time after its RE is taken, and the last depth, whose steps
+go in RE order, takes the remaining cycles. Every RE of such a stream then
+has the same time from its start to its last final pass. The last REs of a stream finish sooner, because no younger RE
 takes cycles from their last depth.
 
 Order of commands and tokens
@@ -1372,6 +1374,19 @@ of the slots) and the placement of the pass (pass index, last depth,
 modulation, ``u`` and the slot count) once for every 16 lanes, so that none
 of these bits drives more than about a thousand pins.
 
+The lanes change owner only while the unit that holds them is empty. The
+search hands them to the sweep when an exact RE waits and the drive has no
+live context. A context is released by the last final pass of its RE as that
+pass leaves ``vol_trellis_out``, so every final pass of the search has gone
+to ``vol_llr`` by then. The sweep hands them to the search when a trellis RE
+waits and every ordering that the sweep has taken has delivered its last
+final pass (``exact_open_q``, which counts ``NT`` orderings per RE). The
+owner flag and all its copies are loaded together, in the cycle that the
+change is decided, and the new owner can take its first RE only in the cycle
+after, so the copies always hold the new owner before its first pass. The
+final passes therefore reach ``vol_llr`` in RE order across a change of mode
+too.
+
 Exact mode
 ----------
 
@@ -1601,10 +1616,15 @@ symbols of the slot's path::
     part = sat(sum_{j<=d} l_rj * s_j, 29)     r = d + 1, per part
 
 so no partial sum is stored between depths. Only the path symbols are kept.
-A step at depth 0 or 1 writes the symbols of its slots (its own symbol and,
-at depth 1, its parent's depth-0 symbol) into the symbol store, and a child
-reads the set of its parent there by context and parent step. The drive
-keeps the metrics and parts that the lanes read in its own survivor store.
+The symbol store holds four sets per context, and steps 0 to 3 write the
+symbols of their slots (their own symbol and, at depth 1, the parent's
+depth-0 symbol) into word ``4 * context + step``. A child reads the set of
+its parent at ``4 * context + parent``. These steps hold every parent that
+the update reads: steps 0 and 1 at ``NT = 3`` and steps 0 to 3 at
+``NT = 4``. Step 4 at ``NT = 3`` is at depth 1, but its children are at the
+last depth and read no symbols, so it is not written and no set reaches a
+word of another context. The drive keeps the metrics and parts that the
+lanes read in its own survivor store.
 
 The factors ``l_rj`` of a step come from the table lines of up to three step
 pairs (its own, its parent's and its grandparent's). The update keeps the
@@ -1615,7 +1635,10 @@ index, so the buffered lines always belong to the RE being written. The
 positions of the word and the four factor slots that a step reads from it are
 constant tables built from the step table. Factor slots 0 to 2 are columns 0
 to 2 of part 0, and at depths 0 and 1 slots 2 and 3 are columns 0 and 1 of
-part 2. Lines of pairs 4 and 5 hold last-depth steps only and are not stored.
+part 2. A slot whose column lies above the step's depth ``d`` reads no factor
+and its term is zero, so at depth 0 only slots 0 and 2 contribute
+(``l_10 s_0`` for each part) and at depth 2 slot 3 is unused. Lines of pairs
+4 and 5 hold last-depth steps only and are not stored.
 
 .. list-table:: Stages of the partial sum update
    :header-rows: 1
@@ -1667,8 +1690,8 @@ cycles after its select result (``TrMacLatency``).
    * - ``u_sym_ram``
      - ``vol_trellis_mac``
      - 64 x 256
-     - One write per step at depth 0 or 1 in stage 2, one read per step
-       below depth 0 in stage 0
+     - One write per step 0 to 3 in stage 2, one read per step below
+       depth 0 in stage 0
      - register file macros with one read and one write port
    * - ``grid_q``
      - ``vol_trellis_last``
@@ -1733,7 +1756,9 @@ For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
 
 The sweep and the trellis search deliver the final passes of one RE before
 any final pass of the next RE, in the order in which the REs left the cost
-stage, and the passes of one ordering in ascending pass order. The trellis
+stage, and the passes of one ordering in ascending pass order. This holds
+across a change of mode, because the lanes change owner only when the
+previous owner has delivered its last final pass (see Lanes). The trellis
 search delivers the final metrics of an ordering as final passes on the grid
 of Exact mode. The orderings of one RE may arrive in
 any order.
