@@ -10,7 +10,14 @@ records (the three read ports of ``vol_chbuf``, the table lines of
 the requirements and ``doc/architecture.rst`` alone, which added R3-1 to
 R3-3. Its review worked the ports and the release against short groups,
 port contention at the densest shapes, the store slots, mode changes, a
-poisoned job and a reset, and found no other fault. The table gives each failing case, its severity, the
+poisoned job and a reset, and found no other fault. The reorganization of
+the stores, registers and wide controls (the result store of ``vol_mf``,
+the row stores of ``vol_chol``, the layer queue of ``vol_llr``, the single
+lane input register, the sweep's table stores and the partial sum update
+recomputed from path symbols) was reviewed the same way, which added R4-1
+to R4-9. None of them was a fault of the RTL. Each was a rule that the text
+left open, and the RTL's rule is now written down and checked by an
+assertion or a test. The table gives each failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 as "planned" does not exist yet, and its finding is open until it runs.
 
@@ -230,3 +237,115 @@ as "planned" does not exist yet, and its finding is open until it runs.
      - The FIFO's push assertion (``assert_push_has_room``, bound into every
        ``vol_dma_fifo``) in every top-level run, and ``tb_short_streams``
        at NSC 12 (``make test``).
+   * - R4-1
+     - medium
+     - Trellis at ``NT = 2`` and one estimate per subcarrier, with the output
+       queue of ``vol_chol`` full because ``vol_chbuf`` frees entries late.
+       If a factor slot took its next estimate in the visit of the old
+       estimate's last step, the new estimate's depth-1 and depth-2 rows
+       would overwrite the saved pivots before the old estimate retired.
+     - No change of the RTL. A busy slot takes a new estimate only in the
+       visit that retires the old one, and an estimate retires only as the
+       oldest in the ring with a free output entry, so a full queue stalls
+       the ring's input. The rate holds, because 13 slots each take one
+       estimate per 52 cycles at ``NT = 2``. "Factor ring storage" now
+       states the rule.
+     - Assertions in ``vol_chol_ring`` that a slot takes an estimate only at
+       retirement and that no row lands on a slot between its estimate's
+       last row and retirement. ``tb_chol``: the write ready held low for
+       300 cycles mid-group at ``NT = 2`` trellis and exact and at ``NT =
+       4`` (``make test``).
+   * - R4-2
+     - medium
+     - An ``NT = 4`` estimate followed without a gap by ``NT = 1`` and
+       ``NT = 2`` estimates. If estimates left the ring out of entry order,
+       the 32 entry places of ``vol_chol`` could wrap onto the last ``NT =
+       4`` estimate while it waits for ``vol_chbuf``.
+     - No change of the RTL. The ring retires strictly in entry order and
+       the output queue writes in order, so the places in use are one run
+       of at most 13 estimates in the ring and 6 retired ones. The text now
+       gives this bound of 19.
+     - Assertions in ``vol_chol`` that a place is taken only when free and
+       that the run holds at most 19. ``tb_chol``: ``NT = 4, 1, 2, 4, 2, 1``
+       groups back to back with the write ready held low at the last ``NT
+       = 4`` entry, which reaches 19 places (``make test``).
+   * - R4-3
+     - medium
+     - At ``NT = 3`` five steps sit at depths 0 and 1, and the symbol store
+       of the partial sum update holds four sets per context. A fifth set
+       written at ``4 ctx + step`` would land in the next context's depth-0
+       set.
+     - No change of the RTL. Only steps 0 to 3 write a set, at ``4 ctx +
+       step``, and step 4 at ``NT = 3`` is never written, because its
+       children are last-depth steps and never enter the update. The text
+       now says which sets are stored.
+     - An elaboration check that the parent of every update step below depth
+       0 is below 4 at every ``NT``, and the assertion that a read set index
+       is below 4. ``tb_trellis`` and ``tb_trellis_jobs`` (``make test``).
+   * - R4-5
+     - medium
+     - A trellis RE followed by an exact ``NT = 1`` RE. If the sweep took the
+       lanes in the cycle after the drive's last pass, its metrics would
+       reach ``vol_llr`` before the trellis RE's final pass.
+     - No change of the RTL. The owner changes only when an RE of the other
+       mode waits and the current owner is idle: the drive after its last
+       context is released by the last final pass leaving
+       ``vol_trellis_out``, the sweep after its last depth-2 result. The
+       per-lane owner copies load in the cycle of the switch, and the new
+       owner takes its first RE a cycle later. The text now states the
+       handover.
+     - Assertions in ``vol_trellis`` that no result of one owner arrives
+       while the other owns the lanes and that the lanes are empty at a
+       switch. ``tb_trellis``: 16 single trellis REs, each followed by an
+       exact RE of one and then two layers (``make test``).
+   * - R4-7
+     - low
+     - The text said the drive issues the lowest depth first without saying
+       whether per pass or per step. Per pass, a step of the next RE could
+       cut into the passes of a last-depth step at 64-QAM.
+     - No change of the RTL. A new step is chosen only after the last pass
+       of the current one, and the text now says so.
+     - The drive's assertion that passes of a step are consecutive, now also
+       checking an unchanged step and a pass count that rises by one, in
+       ``tb_trellis``, ``tb_trellis_jobs`` and ``tb_trellis_shapes``
+       (``make test``).
+   * - R4-8
+     - low
+     - Read literally, the factor slots of a depth-0 step included the
+       diagonal, so part 0 would have carried ``l_11 x``.
+     - No change of the RTL. A factor slot for a column above the step's
+       depth carries no factor, and its term is zero. The text now says so.
+     - An assertion in ``vol_trellis_mac`` that such slots carry no factor.
+       ``trellis_exhaustive`` in ``tb_trellis_jobs`` (``make test``).
+   * - R4-4
+     - medium
+     - The unit figures of ``doc/architecture.rst`` did not add up and mixed
+       runs from before and after the trellis update changed, so the text
+       could not show whether the register and macro budgets were met.
+     - The synthesis section now gives the full design and every unit from
+       one version. The register budget is met (324,828) and the macro
+       budget is missed (202 against 160), which ``doc/known_issues.rst``
+       lists.
+     - ``make synth`` and ``make synth-units``.
+   * - R4-6
+     - low
+     - The text bounded the output queue of ``vol_llr`` by the grant of
+       lane REs only, and linear REs also take its slots. With the write
+       channel held off in an ``NT = 4`` linear job, a 22nd RE would take a
+       slot whose layers are still unread.
+     - No change of the RTL. A linear RE starts only with the lanes empty,
+       under the same grant, and within the same limit of 16 REs in flight,
+       and the grant counts every slot that holds layers, so at most 20 of
+       the 21 slots are ever held. The text now states the grant for both.
+     - Assertions in ``vol_llr_out`` that no slot is written while it holds
+       unread layers and that at most 21 are held, in every top-level run
+       (``make test``). No test holds the write channel off for long during
+       a linear job, so the queue is not driven to its grant there.
+   * - R4-9
+     - low
+     - The trellis synthesis text named the drive's step buffers as nets of
+       5,832 and 3,190 pins and, a paragraph later, no net over 1,280.
+     - The step buffers load every cycle, with kept copies of their load
+       enable, and the text and ``doc/known_issues.rst`` now give the widest
+       net of the full design (1,815 pins, apart from the reset).
+     - ``make synth``.
