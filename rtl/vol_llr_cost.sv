@@ -52,22 +52,6 @@ module vol_llr_cost
   localparam int unsigned BiasW = BiasRawW - 12;
   localparam int unsigned SumW = MetricW + 3;
 
-  // Axis bits of every level, [modulation][level], inverse of axis_level
-  typedef logic [3:0][MaxLevels-1:0][3:0] level_tab_t;
-
-  function automatic level_tab_t level_bits_table();
-    level_tab_t tab;
-    tab = '0;
-    for (int mod = 0; mod < 4; mod++) begin
-      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
-        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
-      end
-    end
-    return tab;
-  endfunction
-
-  localparam level_tab_t LevelBits = level_bits_table();
-
   // Bias factor (L-1)^2 - a_j^2 = 4 j (L-1-j), [modulation][level]
   typedef logic [3:0][MaxLevels-1:0][7:0] bias_tab_t;
 

@@ -66,22 +66,6 @@ module vol_llr_lin
     vol_mod_e modulation;
   } side_t;
 
-  // Axis bits of every level, [modulation][level], inverse of axis_level
-  typedef logic [3:0][MaxLevels-1:0][3:0] level_tab_t;
-
-  function automatic level_tab_t level_bits_table();
-    level_tab_t tab;
-    tab = '0;
-    for (int mod = 0; mod < 4; mod++) begin
-      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
-        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
-      end
-    end
-    return tab;
-  endfunction
-
-  localparam level_tab_t LevelBits = level_bits_table();
-
   // Odd amplitude index (|a| - 1) / 2 and sign of every level, [modulation][level]
   typedef logic [3:0][MaxLevels-1:0][2:0] amp_tab_t;
 

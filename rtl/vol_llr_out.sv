@@ -47,22 +47,6 @@ module vol_llr_out
   localparam int unsigned SumW = PartW + DeltaLowW + 2;
   localparam int unsigned ValueW = SumW - 18;
 
-  // Axis bits of every level, [modulation][level], inverse of axis_level
-  typedef logic [3:0][MaxLevels-1:0][3:0] level_tab_t;
-
-  function automatic level_tab_t level_bits_table();
-    level_tab_t tab;
-    tab = '0;
-    for (int mod = 0; mod < 4; mod++) begin
-      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
-        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
-      end
-    end
-    return tab;
-  endfunction
-
-  localparam level_tab_t LevelBits = level_bits_table();
-
   // Levels with each bit value, [modulation][axis bit][bit value], unused levels left out
   typedef logic [3:0][3:0][1:0][MaxLevels-1:0] level_set_t;
 

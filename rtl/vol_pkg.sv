@@ -884,6 +884,22 @@ package vol_pkg;
     return LevelW'((amp + (1 << n) - 1) / 2);
   endfunction
 
+  // Axis bits of every level, [modulation][level], inverse of axis_level
+  typedef logic [3:0][MaxLevels-1:0][3:0] vol_level_bits_t;
+
+  function automatic vol_level_bits_t level_bits_table();
+    vol_level_bits_t tab;
+    tab = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      for (int bits = 0; bits < (1 << (mod + 1)); bits++) begin
+        tab[mod][axis_level(4'(bits), vol_mod_e'(mod))] = 4'(bits);
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam vol_level_bits_t LevelBits = level_bits_table();
+
   // Axis bits of a symbol label; label bit q-1 is b0
   function automatic logic [3:0] label_axis_bits(logic [LabelW-1:0] label, logic axis,
                                                  vol_mod_e modulation);
