@@ -704,6 +704,25 @@ module tb_lanes;
     @(posedge clk);
   endtask
 
+  // Wait until the target RE has started, with the idle watchdog of wait_res
+  task automatic feed(int target);
+    int last_started;
+    last_started  = started;
+    last_progress = cycle;
+    while (started < target) begin
+      @(posedge clk);
+      if (started != last_started) begin
+        last_started  = started;
+        last_progress = cycle;
+      end
+      if (cycle - last_progress > longint'(IdleTimeout)) begin
+        mismatch($sformatf(
+                 "no RE taken for %0d cycles, %0d of %0d started", IdleTimeout, started, target));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_res(int count);
     last_progress = cycle;
     while (started < count || pending.size() != 0) begin
@@ -725,9 +744,7 @@ module tb_lanes;
     credit_pct = c_pct;
     target = started + count;
     source_on = 1'b1;
-    while (started < target) begin
-      @(posedge clk);
-    end
+    feed(target);
     source_on = 1'b0;
     wait_res(target);
     $display("tb_lanes: %s done, %0d REs passed", name, passed - passed_before);
@@ -745,9 +762,7 @@ module tb_lanes;
     target = started + RateRes;
     retire_time.delete();
     source_on = 1'b1;
-    while (started < target) begin
-      @(posedge clk);
-    end
+    feed(target);
     source_on = 1'b0;
     wait_res(target);
     rate = real'(retire_time[RateRes-1] - retire_time[RateSkip]) / real'(RateRes - 1 - RateSkip);
