@@ -345,13 +345,15 @@
   task automatic fault_reset(input int mode);
     /*verilator no_inline_task*/
     // Take a job long enough that its reads still run while its first LLR bursts are open,
-    // because a burst is only issued once its data is complete
+    // because a burst is only issued once its data is complete. Read latencies of up to 200
+    // cycles keep reads outstanding through most of the job, so the reset does not depend on
+    // how the read and write bursts of one pipeline timing happen to line up.
     vol_tb_job job = mode_job(mode, 1, 96, 3);
     vol_tb_job next;
     logic [31:0] data;
     bit err;
     longint unsigned deadline;
-    set_mem_random(25, 60);
+    set_mem_random(25, 200);
     gen.place(job);
     gen.fill(job);
     $display("[%0d] push %s, reset it in flight", cycle, job.describe());
