@@ -118,14 +118,15 @@ Missed targets
        their shape choice, so that change waits for the layout of the full
        block. Timing is met at the 2 um halo (setup +286 ps, hold +17 ps).
    * - ``.ci/run`` within 60 minutes on two processors
-     - Not measured on two processors. ``.ci/run`` on a clean clone with
-       eight processors took 2,031 s and 8,092 processor seconds (``make
-       test`` 957 s and 5,239, ``make formal`` 722 s and 1,585, ``make
-       coverage`` 227 s and 1,139), which on two processors is at least 67
-       minutes (``.ci/run`` prints both figures for every step). Most of it is ``make test`` (the simulator's
-       top-level runs at 256 lanes, the 64-lane Verilator build with
-       coverage, and the 69 mutants), then the formal proofs and the unit
-       coverage builds.
+     - Not met by estimate, and not measured cleanly. The previous version
+       passed in 55 min 1 s on two processors (``taskset -c 0,1``). On this
+       version, a run pinned to two processors while other jobs shared the
+       machine spent 47 minutes in ``make test``, which then stopped on the
+       in-flight reset of the 64-lane fault test (since fixed in the
+       testbench), so its formal and coverage steps did not run. Those took
+       about 12 and 8 minutes on two processors before, so the whole run
+       comes to about 65 minutes. The mutant table grew from 69 to 86 rows,
+       and the mutants are the largest share of ``make test``.
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
      - The Gram unit and the factor ring each take one estimate per 4 cycles
