@@ -125,7 +125,7 @@ Missed targets
        in-flight reset of the 64-lane fault test (since fixed in the
        testbench), so its formal and coverage steps did not run. Those took
        about 12 and 8 minutes on two processors before, so the whole run
-       comes to about 65 minutes. The mutant table grew from 69 to 86 rows,
+       comes to about 68 minutes. The mutant table grew from 69 to 86 rows,
        and the mutants are the largest share of ``make test``.
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
