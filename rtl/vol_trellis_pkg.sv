@@ -65,14 +65,7 @@ package vol_trellis_pkg;
     logic [1:0][1:0][ProdW-1:0] part;  // parts 0 and 2, saturated
   } vol_tr_lane_slot_t;
 
-  // Survivor slot as the update reads it
-  typedef struct packed {
-    logic [LabelW-1:0] label;
-    logic [2:0][1:0][TrPartW-1:0] part;  // parts 1 to 3
-  } vol_tr_mac_slot_t;
-
   typedef vol_tr_lane_slot_t [TrSlots-1:0] vol_tr_lane_set_t;
-  typedef vol_tr_mac_slot_t [TrSlots-1:0] vol_tr_mac_set_t;
 
   // Layer at a depth of an ordering
   function automatic logic [LayerW-1:0] order_layer(logic [2:0] nt, logic [OrderW-1:0] order,
