@@ -46,8 +46,6 @@ module vol_llr_cost
 );
 
   localparam int unsigned Bytes = MaxLayers * MaxBits;
-  localparam int unsigned WeightRawW = LlrW + KinW;
-  localparam int unsigned WeightW = WeightRawW - 8;
   localparam int unsigned BiasRawW = Mcq2W + 8;
   localparam int unsigned BiasW = BiasRawW - 12;
   localparam int unsigned SumW = MetricW + 3;
@@ -375,7 +373,7 @@ module vol_llr_cost
   // Weights, bias and hold
   // ---------------------------------------------------------------------------
 
-  logic [Bytes-1:0][WeightW-1:0] weight_q;
+  logic [Bytes-1:0][PriorWeightW-1:0] weight_q;
   logic [Bytes-1:0] positive_q;
   logic [Bytes-1:0] negative_q;
   logic [MaxLevels-1:0][BiasW-1:0] bias_q;
@@ -384,15 +382,11 @@ module vol_llr_cost
   // Weigh each a priori byte and each bias level, half of the bytes per copy of the join
   always_ff @(posedge clk_i) begin
     logic signed [LlrW-1:0] la;
-    logic [LlrW-1:0] magnitude;
-    logic [WeightRawW-1:0] product;
     logic [BiasRawW-1:0] bias_product;
     for (int unsigned k = 0; k < Bytes; k++) begin
       if (weigh_q[k/(Bytes/2)]) begin
         la = need_prior ? prior_i[8*k+:8] : '0;
-        magnitude = la[LlrW-1] ? LlrW'(-la) : LlrW'(la);
-        product = WeightRawW'(magnitude) * WeightRawW'(est.k_in);
-        weight_q[k]   <= WeightW'((product + WeightRawW'(128)) >> 8);
+        weight_q[k]   <= prior_weight(la, est.k_in);
         positive_q[k] <= !la[LlrW-1] && (la != '0);
         negative_q[k] <= la[LlrW-1];
       end
@@ -612,7 +606,7 @@ module vol_llr_cost
   // ---------------------------------------------------------------------------
 
   logic slice_start;
-  logic [1:0][1:0][3:0][WeightW-1:0] slice_weight;
+  logic [1:0][1:0][3:0][PriorWeightW-1:0] slice_weight;
   logic [1:0][1:0][MaxLevels-1:0][3:0] slice_select;
   logic [1:0][IsqW-1:0] slice_winv_m;
   logic [1:0][IsqExpW-1:0] slice_winv_e;

@@ -44,8 +44,6 @@ module vol_llr_lin
   localparam int unsigned Amps = MaxLevels / 2;
   localparam int unsigned FlightW = $clog2(Stages + 2);
   localparam int unsigned ReFlightW = $clog2(LaneReInFlight + 1);
-  localparam int unsigned PriorRawW = LlrW + KinW;
-  localparam int unsigned PriorWeightW = PriorRawW - 8;
   localparam int unsigned PriorSumW = MetricW + 3;
 
   // Fields of the RE that the layers need
@@ -224,8 +222,6 @@ module vol_llr_lin
 
   // Stages 2 to 4 load in every cycle, because their valid travels beside them
   always_ff @(posedge clk_i) begin
-    logic [LlrW-1:0] magnitude;
-    logic [PriorRawW-1:0] product;
     logic [PriorSumW-1:0] sum;
     int unsigned q;
     prior_late_q <= prior_byte_q;
@@ -234,9 +230,7 @@ module vol_llr_lin
 
     // Stage 3: weigh each byte
     for (int unsigned b = 0; b < MaxBits; b++) begin
-      magnitude = prior_late_q[b][LlrW-1] ? LlrW'(-prior_late_q[b]) : prior_late_q[b];
-      product   = PriorRawW'(magnitude) * PriorRawW'(prior_k_late_q);
-      prior_weight_q[b]   <= PriorWeightW'((product + PriorRawW'(128)) >> 8);
+      prior_weight_q[b]   <= prior_weight(prior_late_q[b], prior_k_late_q);
       prior_negative_q[b] <= prior_late_q[b][LlrW-1];
     end
 

@@ -35,8 +35,7 @@ module vol_llr_slice
   localparam int unsigned Pairs = MaxLevels * (MaxLevels - 1) / 2;
   localparam int unsigned Edges = MaxLevels - 1;
   localparam int unsigned Groups = 4;
-  localparam int unsigned WeightW = LlrW + KinW - 8;
-  localparam int unsigned BitProdW = WeightW + IsqW;
+  localparam int unsigned BitProdW = PriorWeightW + IsqW;
   localparam int unsigned SumW = BitProdW + 2;
   localparam int unsigned QW = SumW - 1;
   localparam int unsigned DiffW = QW + 1;
@@ -126,7 +125,7 @@ module vol_llr_slice
   logic busy_q;
   logic [1:0] item_q;
   vol_mod_e modulation_q;
-  logic [1:0][1:0][3:0][WeightW-1:0] weight_q;
+  logic [1:0][1:0][3:0][PriorWeightW-1:0] weight_q;
   logic [1:0][1:0][MaxLevels-1:0][3:0] select_q;
   logic [1:0][IsqW-1:0] winv_m_q;
   logic [1:0][IsqExpW-1:0] winv_e_q;

@@ -132,6 +132,7 @@ package vol_pkg;
   localparam int unsigned PivotW = 24;  // U16.8 layer pivot
   localparam int unsigned LlrW = 8;  // S8.0 output and a priori LLR
   localparam int unsigned LlrScaleW = 8;  // U4.4
+  localparam int unsigned PriorWeightW = LlrW + KinW - 8;  // U12.4, rnd(|la| K_in, 8)
   localparam int unsigned N0FloorW = 24;  // U16.8
   localparam int unsigned DeltaW = 16;  // U0.16 covariance loading
   localparam int unsigned PivotFloorW = 16;  // U8.8
@@ -856,6 +857,16 @@ package vol_pkg;
   // ---------------------------------------------------------------------------
   // Helper functions
   // ---------------------------------------------------------------------------
+
+  // Weight of an a priori byte, rnd(|la| K_in, 8)
+  function automatic logic [PriorWeightW-1:0] prior_weight(logic [LlrW-1:0] la,
+                                                           logic [KinW-1:0] k_in);
+    logic [LlrW-1:0] magnitude;
+    logic [LlrW+KinW-1:0] product;
+    magnitude = la[LlrW-1] ? LlrW'(-la) : la;
+    product   = (LlrW + KinW)'(magnitude) * (LlrW + KinW)'(k_in);
+    return PriorWeightW'((product + (LlrW + KinW)'(128)) >> 8);
+  endfunction
 
   // Bits per symbol
   function automatic logic [3:0] bits_per_sym(vol_mod_e modulation);
