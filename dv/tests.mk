@@ -163,7 +163,8 @@ $(eval $(call top_test,tb_recoveries_wide,$$(SEED),+test=recoveries_wide))
 # The runs of make test stand for the unmutated runs of the tests that the
 # table names, and a test stops at its first failed check or simulator error,
 # which already kills its mutant.
-MUTANT_TESTS := tb_top tb_dma tb_chol tb_chbuf tb_lanes tb_trellis tb_linear tb_whiten tb_streams tb_trellis_top
+MUTANT_TESTS := tb_top tb_dma tb_chol tb_chbuf tb_lanes tb_trellis tb_linear tb_whiten tb_streams tb_trellis_top \
+	tb_trellis_macros
 MUTANT_STOP := FAIL |\[[0-9]+\] FAIL: |tb_[a-z0-9]+: (MISMATCH|error:|FAILED)|$(SIM_ERROR_LINE)
 
 test-mutants: $(LOGS)/expected.txt $(MUTANT_TESTS:%=t-%-sim)
@@ -180,6 +181,11 @@ $(eval $(call bench,tb_trellis_top,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed
 
 # The short streams are also a bench, so that mutants of the preparation rate can name it
 $(eval $(call bench,tb_streams,dv/tb/tb.f,tb,dv/model/vol_model_all.c,,+seed=$(SEED) +test=short_streams))
+
+# Trellis unit bench on the RAM macro models, which leave the read data unknown after a
+# write to a single-port macro. It catches a stage that takes a memory word past the read
+# that fetched it.
+$(eval $(call bench,tb_trellis_macros,dv/unit/trellis/tb_trellis_macros.f,tb_trellis,$(MODEL_DPI_C),))
 
 # Top-level testbench in Verilator at 64 lanes, from a random start state. It
 # is built once with coverage, and every run writes its data beside its log.
