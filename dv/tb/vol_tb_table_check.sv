@@ -206,6 +206,54 @@ module vol_tb_table_check
       );
   end
 
+  // Levels per axis of each modulation
+  function automatic int unsigned axis_levels(vol_mod_e modulation);
+    case (modulation)
+      ModQpsk:  return 2;
+      Mod16Qam: return 4;
+      Mod64Qam: return 8;
+      default:  return 16;
+    endcase
+  endfunction
+
+  function automatic string store_name(vol_tab_dest_e dest);
+    case (dest)
+      TabDrive:  return "drive";
+      TabSweep:  return "sweep";
+      TabLinear: return "linear";
+      default:   return "unknown";
+    endcase
+  endfunction
+
+  // Check that a line of a layer holds no cost at or above the level count
+  int unsigned layer_lines_checked = 0;
+  int unsigned high_costs_checked = 0;
+
+  always_ff @(posedge clk_i) begin
+    int unsigned levels;
+    int unsigned count;
+    if (rst_ni && tab_valid_i && line_writer_q.written &&
+        32'(tab_i.index) < 32'(line_writer_q.nt)) begin
+      levels = axis_levels(line_writer_q.modulation);
+      count  = 0;
+      for (int axis = 0; axis < 2; axis++) begin
+        for (int level = 0; level < MaxLevels; level++) begin
+          if (level >= int'(levels)) begin
+            count++;
+            if (tab_i.cost[axis][level] != '0) begin
+              $error(
+                  "vol_tb_table_check: %s line of slot %0d index %0d has cost %0d on axis %0d at level %0d, at or above its %0d levels",
+                  store_name(tab_i.dest), tab_i.slot, tab_i.index, tab_i.cost[axis][level], axis,
+                  level, levels);
+            end
+          end
+        end
+      end
+      layer_lines_checked <= layer_lines_checked + 1;
+      high_costs_checked  <= high_costs_checked + count;
+    end
+  end
+
   // Mark the lines whose rebuild factors a four-layer step reads
   logic rebuild_line;
 
@@ -259,6 +307,8 @@ module vol_tb_table_check
     $display(
         "%m: %0d cost lines, %0d search lines, %0d sweep store lines and %0d rebuild lines written",
         cost_lines, drive_lines, store_lines, rebuild_lines);
+    $display("%m: %0d layer lines and %0d costs at or above the levels checked",
+             layer_lines_checked, high_costs_checked);
     if (cost_lines > 0 && thresholds_checked == 0) begin
       $error("vol_tb_table_check: %0d cost lines written and no threshold pick checked",
              cost_lines);
@@ -270,6 +320,9 @@ module vol_tb_table_check
     if (store_lines > 0 && sweep_lanes_checked == 0) begin
       $error("vol_tb_table_check: %0d sweep store lines written and no sweep lane checked",
              store_lines);
+    end
+    if (cost_lines > 0 && layer_lines_checked == 0) begin
+      $error("vol_tb_table_check: %0d cost lines written and no layer line checked", cost_lines);
     end
     if (rebuild_lines > 0 && rebuilds_checked == 0) begin
       $error("vol_tb_table_check: %0d rebuild lines written and no rebuild factor checked",
