@@ -216,6 +216,7 @@ module vol_tb_table_check
     endcase
   endfunction
 
+  // Name the store of a line
   function automatic string store_name(vol_tab_dest_e dest);
     case (dest)
       TabDrive:  return "drive";
