@@ -180,8 +180,9 @@ mutants:
 # side by side. The longest proofs are listed first, so that the last ones to
 # finish are short.
 FORMAL := $(BUILD)/formal
-FORMAL_PROOFS := trellis_ctx_order gram_bound trellis_ctx_cover llr_pack_order seq_end_order dma_wr_bmc14 dma_rd_order \
-	llr_pack_bytes_bmc4 chbuf_owner mf_fifo_order dma_fifo_order dma_fifo_cover mf_fifo_cover
+FORMAL_PROOFS := trellis_ctx_order gram_bound trellis_ctx_cover llr_pack_order seq_end_order dma_wr_bmc14 \
+	sweep_grid_layout dma_rd_order sweep_grid_full sweep_grid_cover llr_pack_bytes_bmc4 chbuf_owner mf_fifo_order \
+	dma_fifo_order dma_fifo_cover mf_fifo_cover
 FORMAL_WHAT_gram_bound := Gram sum bound of vol_gram_prep, unbounded (k-induction, depth 3)
 FORMAL_WHAT_dma_fifo_order := order, loss and duplication in vol_dma_fifo at depth 4, unbounded (k-induction, depth 8)
 FORMAL_WHAT_dma_fifo_cover := push into the full vol_dma_fifo with a pop, cover (depth 8)
@@ -195,6 +196,9 @@ FORMAL_WHAT_trellis_ctx_cover := final step of a second RE after a release in vo
 FORMAL_WHAT_llr_pack_order := strobes, chunk ends and byte counts of vol_llr_pack, unbounded (k-induction, depth 2)
 FORMAL_WHAT_llr_pack_bytes_bmc4 := byte order of vol_llr_pack, bounded at depth 4
 FORMAL_WHAT_dma_wr_bmc14 := burst, beat and status write order of vol_dma_wr, bounded at depth 14
+FORMAL_WHAT_sweep_grid_layout := grid point of every lane that vol_sweep may drive, 64 lanes, unbounded (pdr)
+FORMAL_WHAT_sweep_grid_full := grid point of every lane that vol_sweep may drive, 256 lanes, unbounded (pdr)
+FORMAL_WHAT_sweep_grid_cover := last lane of the last pass of both depths in vol_sweep at 64 lanes, cover (depth 20)
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 

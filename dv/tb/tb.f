@@ -10,5 +10,6 @@ dv/formal/vol_chbuf_props.sv
 dv/formal/vol_mf_fifo_props.sv
 dv/formal/vol_llr_pack_props.sv
 dv/formal/vol_trellis_drive_props.sv
+dv/formal/vol_sweep_props.sv
 dv/tb/vol_tb_cover.sv
 dv/tb/vol_tb_table_check.sv

@@ -13,4 +13,5 @@ rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv
 rtl/vol_trellis.sv
 rtl/vol_sweep.sv
+dv/formal/vol_sweep_props.sv
 dv/unit/lanes/tb_lanes.sv
