@@ -212,70 +212,14 @@ formal-%:
 		echo "formal: $* ended with $${result:-no result} (exit $$status)"; exit 1; \
 	fi
 
-# Copy a file as gold, apply a mutant's sed script for gate, and run the mutant's eqy proof.
-# An unchanged copy stops the run, because gold against gold proves nothing, and
-# only a PASS file from eqy counts as a proof. A proof that runs past the wall-clock
-# limit is stopped with its yosys processes and fails.
-MUTANT_EQY_JOBS := 2
-MUTANT_EQY_LIMIT := 3600
-
-define mutant_eqy
-	@echo "mutants: equivalence of $(1)"
-	@rm -rf $(BUILD)/eqy_$(1) && mkdir -p $(BUILD)/eqy_$(1)
-	cp $(2) $(BUILD)/eqy_$(1)/gold.sv
-	sed $(3) $(2) > $(BUILD)/eqy_$(1)/gate.sv
-	@if cmp -s $(BUILD)/eqy_$(1)/gold.sv $(BUILD)/eqy_$(1)/gate.sv; then \
-		echo "mutants: the line of $(1) is not in $(2)"; exit 1; fi
-	cd $(BUILD)/eqy_$(1) && timeout $(MUTANT_EQY_LIMIT) eqy -f -j $(MUTANT_EQY_JOBS) ../../dv/mutants/$(1).eqy || \
-		{ echo "mutants: $(1) ended without a PASS within $(MUTANT_EQY_LIMIT) s"; exit 1; }
-	@test -f $(BUILD)/eqy_$(1)/$(1)/PASS || { echo "mutants: $(1) not proved"; exit 1; }
-	@echo "mutants: $(1) proved in $$(wc -l < $(BUILD)/eqy_$(1)/$(1)/partition.list) partitions"
-endef
-
-# Copy a file as gold, apply a mutant's sed script and rename its module for gate, and run
-# each task of the mutant's SymbiYosys miter. Only a PASS of every task counts, and a task
-# that runs past the wall-clock limit fails.
-#   $(call mutant_sby,ID,FILE,SED,MODULE,TASKS)
-define mutant_sby
-	@echo "mutants: equivalence of $(1)"
-	@rm -rf $(BUILD)/sby_$(1) && mkdir -p $(BUILD)/sby_$(1)
-	cp $(2) $(BUILD)/sby_$(1)/gold.sv
-	sed $(3) $(2) > $(BUILD)/sby_$(1)/mutated.sv
-	@if cmp -s $(BUILD)/sby_$(1)/gold.sv $(BUILD)/sby_$(1)/mutated.sv; then \
-		echo "mutants: the line of $(1) is not in $(2)"; exit 1; fi
-	sed 's/^module $(4)$$/module $(4)_gate/' $(BUILD)/sby_$(1)/mutated.sv > $(BUILD)/sby_$(1)/gate.sv
-	@grep -q '^module $(4)_gate$$' $(BUILD)/sby_$(1)/gate.sv || { echo "mutants: no module $(4) in $(2)"; exit 1; }
-	@for task in $(5); do \
-		echo "mutants: $(1) task $$task"; \
-		( cd $(BUILD)/sby_$(1) && timeout $(MUTANT_EQY_LIMIT) sby -f -d $(1)_$$task ../../dv/mutants/$(1).sby $$task ) || \
-			{ echo "mutants: $(1) task $$task ended without a PASS within $(MUTANT_EQY_LIMIT) s"; exit 1; }; \
-		test -f $(BUILD)/sby_$(1)/$(1)_$$task/PASS || { echo "mutants: $(1) task $$task did not pass"; exit 1; }; \
-	done
-	@echo "mutants: $(1) proved"
-endef
-
-# Sed scripts of the proved mutants, kept apart because make counts the brackets of a call
-M29_SED := 's/rounded > PivProdW/rounded >= PivProdW/'
-M04_SED := 's/survivors = (paths < PathW/survivors = (paths <= PathW/'
-M34_SED := 's/return (second < first) ? second : first;/return (second <= first) ? second : first;/'
-M70_SED := "s/out_read_q <= 1'b0;/out_read_q <= 1'b1;/"
-M62_SED := 's/byte_index < Bytes/byte_index <= Bytes/'
-M65_SED := "s/(sum > SumW'(MetricMax))/(sum >= SumW'(MetricMax))/"
-M85_SED := 's/if (b < q) begin/if (b <= q) begin/'
-# Change only the first of the two lines with this text, as the mutant runner does
-M63_SED := '0,/if (j < levels) begin/s//if (j <= levels) begin/'
-M67_SED := 's/if (q >= 2 \&\& info.out_rebuild\[q\]) begin/if (q >= 2 || info.out_rebuild[q]) begin/'
+# Proofs of the surviving rows alone, each run by the mutant runner after its test on
+# the row's own copy, as in make test
+MUTANT_PROOF_IDS := $(sort $(basename $(notdir $(wildcard dv/mutants/m*.ys dv/mutants/m*.sby dv/mutants/m*.formal))))
 
 mutants-equivalence:
-	$(call mutant_eqy,m29,rtl/vol_chol_post.sv,$(M29_SED))
-	$(call mutant_eqy,m04,rtl/vol_seq.sv,$(M04_SED))
-	$(call mutant_eqy,m34,rtl/vol_trellis_last.sv,$(M34_SED))
-	$(call mutant_eqy,m70,rtl/vol_chol.sv,$(M70_SED))
-	$(call mutant_eqy,m62,rtl/vol_llr_cost.sv,$(M62_SED))
-	$(call mutant_eqy,m65,rtl/vol_llr_cost.sv,$(M65_SED))
-	$(call mutant_eqy,m63,rtl/vol_llr_cost.sv,$(M63_SED))
-	$(call mutant_eqy,m67,rtl/vol_llr_cost.sv,$(M67_SED))
-	$(call mutant_sby,m85,rtl/vol_llr_out.sv,$(M85_SED),vol_llr_out,prove cover)
+	@echo "mutants: proofs of $(MUTANT_PROOF_IDS)"
+	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run --ids $(MUTANT_PROOF_IDS) \
+		--jobs $(JOBS) --seed $(SEED) --waivers dv/mutants/waivers.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import hashlib
 import os
 import pathlib
 import random
@@ -24,7 +25,11 @@ TABLE = "dv/mutants/mutants.csv"
 WAIVERS = "dv/mutants/waivers.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 MAX_WAIVERS = 2
+PROOFS = "dv/mutants"
+PROOF_KINDS = ("ys", "sby", "formal")
 CANCEL = threading.Event()
+GOLD_LOCK = threading.Lock()
+GOLD_CUTS = {}
 
 # Units by the first word of the module name
 UNITS = {
@@ -467,10 +472,6 @@ def draw(args):
     print(f"draw: {len(new_rows)} rows appended to {table}")
 
 
-def proved(reason):
-    return reason.startswith("proved equivalent")
-
-
 def read_waivers(path):
     waivers = {}
     if path.exists():
@@ -480,10 +481,12 @@ def read_waivers(path):
                 ident, _, reason = line.partition(" ")
                 if not reason.strip():
                     sys.exit(f"run: waiver {ident} has no reason")
+                if reason.startswith("proved"):
+                    sys.exit(f"run: {ident} is listed as proved in {path}, but only a proof "
+                             f"that runs here ({PROOFS}/{ident}.*) makes a row proved")
                 waivers[ident] = reason.strip()
-    waived = [ident for ident, reason in waivers.items() if not proved(reason)]
-    if len(waived) > MAX_WAIVERS:
-        sys.exit(f"run: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"run: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers
 
 
@@ -657,10 +660,218 @@ def run_one(row, args, lists):
         line, _ = new_failure(log, args.stop_on, 0)
         return row, "killed", f"{moved}stopped at {line.strip()[:100]}", elapsed
     ok, note = judge(log)
+    if ok and proof_recipe(args.root, row["id"]):
+        state, proof = prove(row, args, tree)
+        return row, state, f"{moved}{note}; {proof}", time.monotonic() - start
     if ok:
         return row, "survived", moved + note, elapsed
     detail = first_failure(log) if log.exists() else ""
     return row, "killed", moved + "; ".join(x for x in (note, detail) if x), elapsed
+
+
+def proof_recipe(root, ident):
+    """Return the proof file of a row, or None."""
+    found = [root / PROOFS / f"{ident}.{kind}" for kind in PROOF_KINDS]
+    found = [path for path in found if path.exists()]
+    if len(found) > 1:
+        sys.exit(f"run: {ident} has more than one proof ({' '.join(p.name for p in found)})")
+    return found[0] if found else None
+
+
+def formal_proofs(root):
+    """Return the proofs that make formal runs, from FORMAL_PROOFS of the Makefile."""
+    text = (root / "Makefile").read_text().replace("\\\n", " ")
+    match = re.search(r"^FORMAL_PROOFS\s*:?=(.*)$", text, re.M)
+    return match.group(1).split() if match else []
+
+
+def run_step(command, cwd, log, deadline):
+    """Run one proof step into its log. Return the status or "time-out", and processor seconds."""
+    with log.open("w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, usage.ru_utime + usage.ru_stime
+            if time.monotonic() > deadline or CANCEL.is_set():
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                process.returncode = -9
+                state = "cancelled" if CANCEL.is_set() else "time-out"
+                return state, usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
+
+
+def cut_outputs(path):
+    """Count the output bits of a module in an RTLIL file."""
+    bits = 0
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words[:1] == ["wire"] and "output" in words:
+            bits += int(words[words.index("width") + 1]) if "width" in words else 1
+    return bits
+
+
+def undefined_bits(path):
+    """Count the x bits of the constants in an RTLIL file, and its $shiftx cells."""
+    bits = shifts = 0
+    constant = re.compile(r"\b\d+'([01xzm-]+)")
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words[:1] == ["connect"]:
+            bits += sum(found.count("x") for found in constant.findall(line))
+        elif words[:2] == ["cell", "$shiftx"]:
+            shifts += 1
+    return bits, shifts
+
+
+# Second step of a cut proof, on the cut copies gold.il and gate.il. Undefined bits are set
+# to zero before any optimization, so that no pass can choose them differently in the
+# two copies, and again after techmap for the bits that a select past its vector gives.
+MITER = [
+    "read_rtlil gold.il",
+    "read_rtlil gate.il",
+    "miter -equiv -flatten gold gate miter",
+    "hierarchy -top miter",
+    "flatten",
+    "write_rtlil miter.il",
+    "setundef -zero",
+    "wreduce",
+    "opt -fast",
+    "techmap",
+    "setundef -zero",
+    "aigmap",
+    "write_aiger miter.aig",
+]
+
+
+def cut(recipe, name, where, folder, deadline):
+    """Cut one copy by the recipe into folder/name.il. Return (passed, processor seconds)."""
+    command = ["yosys", "-q", "-l", str(folder / f"{name}.log"), "-s", str(recipe), "-p",
+               f"check -assert; rename -top {name}; write_rtlil {folder / name}.il"]
+    status, seconds = run_step(command, where, folder / f"{name}.out", deadline)
+    return status == 0 and (folder / f"{name}.il").exists(), seconds
+
+
+def prove_cut(row, args, tree, recipe, folder, deadline):
+    """Prove a cut miter of the unmutated and the mutated file. Return (passed, note)."""
+    text = recipe.read_text()
+    if not re.search(rf"(^|\s){re.escape(row['file'])}(\s|$)", text):
+        return False, f"{recipe.name} does not read {row['file']}"
+    if (tree / row["file"]).read_text() == (args.root / row["file"]).read_text():
+        return False, f"the copy's {row['file']} is not mutated"
+    times = []
+
+    # Cut gold in the repository, once for every recipe with the same commands, and gate in
+    # the mutant's copy
+    commands = "\n".join(line for line in text.splitlines() if not line.startswith("#"))
+    key = hashlib.sha1(commands.encode()).hexdigest()[:12]
+    shared = pathlib.Path(args.build) / "proof_gold" / key
+    with GOLD_LOCK:
+        lock = GOLD_CUTS.setdefault(key, threading.Lock())
+    with lock:
+        if not (shared / "gold.il").exists():
+            shared.mkdir(parents=True, exist_ok=True)
+            passed, seconds = cut(recipe, "gold", args.root, shared, deadline)
+            times.append(f"gold cut {seconds:.0f} s")
+            if not passed:
+                return False, f"gold cut failed, see {shared / 'gold.log'}"
+        else:
+            times.append("gold cut reused")
+    shutil.copy(shared / "gold.il", folder / "gold.il")
+    passed, seconds = cut(recipe, "gate", tree, folder, deadline)
+    times.append(f"gate cut {seconds:.0f} s")
+    if not passed:
+        return False, f"gate cut failed, see {folder / 'gate.log'}"
+    bits = cut_outputs(folder / "gold.il")
+    if not bits:
+        return False, "the cut compares no value"
+
+    # Build the miter and map it to an AIG
+    status, seconds = run_step(["yosys", "-q", "-l", "miter.log", "-p", "; ".join(MITER)],
+                               folder, folder / "miter.out", deadline)
+    times.append(f"miter {seconds:.0f} s")
+    if status != 0:
+        return False, f"miter ended with {status}, see {folder / 'miter.log'}"
+    undefined, shifts = undefined_bits(folder / "miter.il")
+    with (folder / "miter.aig").open("rb") as handle:
+        header = handle.readline().split()
+    if len(header) < 6 or header[0] != b"aig":
+        return False, "no AIGER header in miter.aig"
+    latches, outputs = int(header[3]), int(header[4])
+    if outputs != 1 or len(header) > 6 and any(int(word) for word in header[6:]):
+        return False, f"miter.aig has {outputs} outputs and other properties, one output expected"
+    if latches:
+        return False, f"the miter keeps {latches} registers, and a cut proof takes none"
+
+    # Prove the miter output constant zero
+    abc = "read_aiger miter.aig; print_stats; &get -n; &cec -m"
+    status, seconds = run_step(["yosys-abc", "-c", abc], folder, folder / "abc.log", deadline)
+    times.append(f"ABC {seconds:.0f} s")
+    answer = re.findall(r"^Networks are (equivalent|NOT EQUIVALENT|UNDECIDED)",
+                        (folder / "abc.log").read_text(errors="replace"), re.M)
+    summary = f"{bits} bits compared, {undefined} x bits and {shifts} shiftx cells, " \
+              f"{', '.join(times)}"
+    if status != 0 or answer != ["equivalent"]:
+        found = answer[0].lower() if answer else f"no answer (exit {status})"
+        return False, f"ABC &cec gave {found}; {summary}"
+    return True, f"cut proof, ABC &cec; {summary}"
+
+
+def prove_sby(row, args, tree, recipe, folder, deadline):
+    """Run every task of a SymbiYosys miter of the unmutated and the mutated file."""
+    gold = (args.root / row["file"]).read_text()
+    module = re.search(r"^module\s+(\w+)", gold, re.M)
+    if not module:
+        return False, f"no module in {row['file']}"
+    (folder / "gold.sv").write_text(gold)
+    gate, count = re.subn(rf"^module\s+{module.group(1)}\b", f"module {module.group(1)}_gate",
+                          (tree / row["file"]).read_text(), count=1, flags=re.M)
+    if not count:
+        return False, f"no module {module.group(1)} in the mutated {row['file']}"
+    (folder / "gate.sv").write_text(gate)
+    tasks = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", recipe.read_text(), re.M | re.S)
+    tasks = tasks.group(1).split() if tasks else [""]
+    times = []
+    for task in tasks:
+        name = f"{row['id']}_{task}" if task else row["id"]
+        command = ["sby", "-f", "-d", name, str(recipe)] + ([task] if task else [])
+        status, seconds = run_step(command, folder, folder / f"{name}.out", deadline)
+        times.append(f"{task or 'proof'} {seconds:.0f} s")
+        if status != 0 or not (folder / name / "PASS").exists():
+            return False, f"SymbiYosys task {task or 'proof'} ended with {status}, " \
+                          f"see {folder / name}; {', '.join(times)}"
+    return True, f"SymbiYosys miter, tasks {' '.join(tasks)}; {', '.join(times)}"
+
+
+def prove(row, args, tree):
+    """Run the proof of a surviving row on its mutated copy. Return (state, note)."""
+    recipe = proof_recipe(args.root, row["id"])
+    if recipe.suffix == ".formal":
+        names = [word for line in recipe.read_text().splitlines()
+                 if not line.startswith("#") for word in line.split()]
+        if len(names) != 1:
+            return "survived", f"{recipe.name} must name exactly one proof of make formal"
+        if names[0] not in formal_proofs(args.root):
+            return "survived", f"{names[0]} of {recipe.name} is not in FORMAL_PROOFS"
+        if not (args.root / "dv" / "formal" / f"{names[0]}.sby").exists():
+            return "survived", f"no dv/formal/{names[0]}.sby"
+        return "proved", f"rests on {names[0]} of make formal, which this run does not run"
+    folder = tree / "build" / "proof"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    deadline = time.monotonic() + args.proof_timeout
+    method = prove_cut if recipe.suffix == ".ys" else prove_sby
+    try:
+        passed, note = method(row, args, tree, recipe, folder, deadline)
+    except OSError as error:
+        return "survived", f"proof could not run: {error}"
+    if time.monotonic() > deadline:
+        return "survived", f"proof ran past {args.proof_timeout} s; {note}"
+    return ("proved", note) if passed else ("survived", f"proof failed: {note}")
 
 
 def run_seconds(log):
@@ -731,9 +942,16 @@ def run(args):
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waivers = read_waivers(pathlib.Path(args.waivers))
+    recipes = {row["id"]: proof_recipe(args.root, row["id"]) for row in rows}
+    recipes = {ident: path for ident, path in recipes.items() if path}
+    both = sorted(set(waivers) & set(recipes))
+    if both:
+        sys.exit(f"run: {' '.join(both)} have both a waiver and a proof")
     lists = bench_lists(args.root)
     pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
-    print(f"run: {len(rows)} mutants with {args.jobs} jobs, {args.timeout} s each", flush=True)
+    shutil.rmtree(pathlib.Path(args.build) / "proof_gold", ignore_errors=True)
+    print(f"run: {len(rows)} mutants with {args.jobs} jobs, {args.timeout} s each, "
+          f"{len(recipes)} with a proof of {args.proof_timeout} s at most", flush=True)
     if not rows:
         sys.exit("run: no rows selected")
 
@@ -747,13 +965,13 @@ def run(args):
     if problems:
         for problem in problems:
             print(f"run: {problem}")
-        print(f"mutants: 0 passed, {len(rows)} failed")
+        print(f"mutants: 0 passed, {len(rows)} failed; {len(rows)} rows not run")
         sys.exit(1)
 
     # Start the longest runs first, so that the last ones to finish are short. A
     # mutant that is expected to survive runs its test to the end, and a killed
     # one usually stops in the first half of it.
-    survivors = set(waivers) | expected_survivors(args.known_failures)
+    survivors = set(waivers) | set(recipes) | expected_survivors(args.known_failures)
 
     def cost(row):
         return seconds.get(row["test"], 0) * (1.0 if row["id"] in survivors else 0.5)
@@ -769,8 +987,8 @@ def run(args):
             for future in concurrent.futures.as_completed(futures):
                 row, state, note, elapsed = future.result()
                 if state == "survived" and row["id"] in waivers:
-                    note = waivers[row["id"]]
-                    state = "proved" if proved(note) else "waived"
+                    note = f"{note}; {waivers[row['id']]}"
+                    state = "waived"
                 results.append((row, state, note))
                 print(f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']} "
                       f"against {row['test']}: {state} in {elapsed:.1f} s"
@@ -793,7 +1011,10 @@ def run(args):
         print("run: rows that do not build or whose line is gone must leave the table")
     killed = len(count.get("killed", []))
     survived = len(count.get("survived", []))
-    print(f"mutants: {killed} passed, {survived} failed")
+    proved = len(count.get("proved", []))
+    waived = len(count.get("waived", []))
+    print(f"mutants: {killed} passed, {survived} failed; {len(results)} rows, {killed} killed, "
+          f"{proved} proved, {waived} waived", flush=True)
     unmet = [s for s in ("survived", "not built", "line gone", "time-out", "log limit", "no test")
              if s in count]
     sys.exit(1 if unmet else 0)
@@ -819,6 +1040,8 @@ def main():
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=600, help="wall clock per mutant, s")
+    run_parser.add_argument("--proof-timeout", type=int, default=600,
+                            help="wall clock of the proof of a surviving row, s")
     run_parser.add_argument("--log-limit", type=int, default=32, help="largest test log, MB")
     run_parser.add_argument("--seed", type=int, default=1, help="test seed")
     run_parser.add_argument("--target", choices=("sim", "verilator"), default="sim",

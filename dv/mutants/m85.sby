@@ -1,4 +1,4 @@
-# Equivalence of mutant m85 with the RTL, run from build/sby_m85 by make mutants-equivalence.
+# Equivalence of mutant m85 with the RTL, run by the mutant runner in the copy of the row, where gate.sv is its mutated vol_llr_out.
 # The prove task is the proof. The cover task shows that the copies reach a record that
 # differs past its byte count, so that the proof is not vacuous.
 
