@@ -1,7 +1,8 @@
 # Cut of mutant m04 in vol_seq
 
 read_slang -D SYNTHESIS -I rtl rtl/vol_pkg.sv rtl/vol_dma_fifo.sv rtl/vol_seq_end.sv rtl/vol_seq.sv --top vol_seq
-prep -top vol_seq
+hierarchy -top vol_seq
+proc
 flatten
 
 # Name the next value of job_slot_q, the only register that slot_cycles() feeds

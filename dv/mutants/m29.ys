@@ -1,7 +1,8 @@
 # Cut of mutant m29 in vol_chol_post
 
 read_slang -D SYNTHESIS -I rtl rtl/vol_pkg.sv rtl/vol_isq.sv rtl/vol_chol_post.sv --top vol_chol_post
-prep -top vol_chol_post
+hierarchy -top vol_chol_post
+proc
 flatten
 
 # Name the next values of piv_q, which the mutated line writes, because expose takes only public names

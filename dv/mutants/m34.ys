@@ -1,7 +1,8 @@
 # Cut of mutant m34 in vol_trellis_last
 
 read_slang -D SYNTHESIS -I rtl rtl/vol_pkg.sv rtl/vol_trellis_last.sv dv/mutants/m34_top.sv --top m34_top
-prep -top m34_top
+hierarchy -top m34_top
+proc
 flatten
 
 # Compare the two folds and the next grid, which are all the uses of least()

@@ -2,9 +2,10 @@
 
 read_slang -D SYNTHESIS -I rtl rtl/vol_pkg.sv rtl/vol_trellis_pkg.sv rtl/vol_llr_slice.sv dv/mutants/m67_mask.sv rtl/vol_llr_cost.sv --top vol_llr_cost
 
-# Keep the mask output, because its bound instance drives no port and prep would remove the logic of factors 4 and 5
+# Keep the mask output, whose bound instance drives no port, so that no clean removes the logic of factors 4 and 5
 setattr -set keep 1 w:u_m67_mask.fac_o
-prep -top vol_llr_cost
+hierarchy -top vol_llr_cost
+proc
 flatten
 
 # Compare the partial sum factors without the rebuild factors of a step that marks no rebuild
