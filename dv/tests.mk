@@ -159,7 +159,8 @@ $(eval $(call top_test,tb_faults,$$(SEED),+test=faults))
 $(eval $(call top_test,tb_dense,$$(SEED),+test=dense))
 $(eval $(call top_test,tb_recoveries_wide,$$(SEED),+test=recoveries_wide))
 
-# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test.
+# Deliberate test bugs of dv/mutants/mutants.csv, each against its own test,
+# and the proof of each surviving row that has one, on the row's own copy.
 # The runs of make test stand for the unmutated runs of the tests that the
 # table names, and a test stops at its first failed check or simulator error,
 # which already kills its mutant.
