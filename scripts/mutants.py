@@ -548,8 +548,9 @@ def new_failure(watch, marker, offset):
 
 def run_make(tree, goals, args, log, watch=None):
     """Return make's exit status, "time-out", "log limit" or "failed"."""
-    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1",
-               f"SEED={args.seed}"] + goals
+    # Name the log folder, because a LOGS of the calling make would reach this one
+    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "LOGS=build/logs",
+               "JOBS=1", f"SEED={args.seed}"] + goals
     deadline = time.monotonic() + args.timeout
     offset = 0
     with log.open("w") as handle:
@@ -852,13 +853,14 @@ def prove(row, args, tree):
     if recipe.suffix == ".formal":
         names = [word for line in recipe.read_text().splitlines()
                  if not line.startswith("#") for word in line.split()]
-        if len(names) != 1:
-            return "survived", f"{recipe.name} must name exactly one proof of make formal"
-        if names[0] not in formal_proofs(args.root):
-            return "survived", f"{names[0]} of {recipe.name} is not in FORMAL_PROOFS"
-        if not (args.root / "dv" / "formal" / f"{names[0]}.sby").exists():
-            return "survived", f"no dv/formal/{names[0]}.sby"
-        return "proved", f"rests on {names[0]} of make formal, which this run does not run"
+        if not names:
+            return "survived", f"{recipe.name} names no proof of make formal"
+        for name in names:
+            if name not in formal_proofs(args.root):
+                return "survived", f"{name} of {recipe.name} is not in FORMAL_PROOFS"
+            if not (args.root / "dv" / "formal" / f"{name}.sby").exists():
+                return "survived", f"no dv/formal/{name}.sby"
+        return "proved", f"rests on {' and '.join(names)} of make formal, which this run does not run"
     folder = tree / "build" / "proof"
     if folder.exists():
         shutil.rmtree(folder)
@@ -944,9 +946,9 @@ def run(args):
     waivers = read_waivers(pathlib.Path(args.waivers))
     recipes = {row["id"]: proof_recipe(args.root, row["id"]) for row in rows}
     recipes = {ident: path for ident, path in recipes.items() if path}
-    both = sorted(set(waivers) & set(recipes))
-    if both:
-        sys.exit(f"run: {' '.join(both)} have both a waiver and a proof")
+    partial = sorted(set(waivers) & set(recipes))
+    if partial:
+        print(f"run: {' '.join(partial)} waived, each only if its partial proof passes", flush=True)
     lists = bench_lists(args.root)
     pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
     shutil.rmtree(pathlib.Path(args.build) / "proof_gold", ignore_errors=True)
@@ -986,7 +988,9 @@ def run(args):
         try:
             for future in concurrent.futures.as_completed(futures):
                 row, state, note, elapsed = future.result()
-                if state == "survived" and row["id"] in waivers:
+                # A waived row with a partial proof stays a survivor if that proof fails
+                if row["id"] in waivers and (state == "proved" or
+                                             (state == "survived" and row["id"] not in recipes)):
                     note = f"{note}; {waivers[row['id']]}"
                     state = "waived"
                 results.append((row, state, note))
