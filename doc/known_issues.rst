@@ -129,22 +129,33 @@ Weaknesses
 
    * - Case
      - Reason
-   * - Mutant proofs under a rule checked only in simulation
-     - Three survivors of ``dv/mutants/mutants.csv`` are proved equivalent
-       only under a rule that simulation checks and no formal proof covers
-       (``make mutants-equivalence``, ``dv/mutants/README.rst``). m85 is
-       proved by a miter of ``vol_llr_out`` and ``vol_llr_pack`` that assumes
-       the credit rule, which the assertions of ``vol_llr_out`` check. m63
-       (``<`` to ``<=`` in the level limit of the line costs in
-       ``vol_llr_cost``) and m67 (``&&`` to ``||`` in the rebuild factors) are
-       proved on ``vol_llr_cost`` alone with masks of the values that no
-       reader takes. They rest on the rule that a lane, a purge threshold or
-       ``vol_trellis_mac`` reads a table line only within the modulation and
-       layer count of the record that wrote it. The testbench checker
+   * - Waived mutants, and mutant proofs that rest on rules checked in
+       simulation
+     - Two rows of ``dv/mutants/mutants.csv`` are waived. m51 (``<=`` for
+       ``<`` in the item loop of ``vol_ingest_whiten``) has no finished
+       proof, because two cut proofs and a sequential miter of the whole unit
+       from reset gave no answer. m67 (``&&`` to ``||`` in the rebuild
+       factors of ``vol_llr_cost``) has a cut proof of ``vol_llr_cost`` with
+       a mask of the factors that no reader takes, which ``make test`` runs.
+       Beyond that it rests on the rule that ``vol_trellis_mac`` routes a
+       rebuild factor only for a step that marks a rebuild at the layer count
+       of the record that wrote it. The testbench checker
        ``dv/tb/vol_tb_table_check.sv`` checks that rule in every top-level
-       simulation, so a job shape that no test runs is not covered. m62 and
-       m65 are proved on ``vol_llr_cost`` alone, m04, m23, m29, m34 and m70
-       are proved, and m19 and m51 hold the two waivers.
+       simulation, so a job shape that no test runs is not covered. Two
+       proofs of the table assume an environment rule that the design
+       asserts in simulation and no formal proof covers. m85 assumes the
+       credit rule of ``vol_llr_out``, and m19 rests on the sweep grid proofs
+       of ``make formal``, which take the lanes to return every sweep pass
+       header after the lane latency, as ``vol_trellis_lanes`` and
+       ``vol_trellis`` assert (``dv/mutants/README.rst``).
+   * - Undefined values in the mutant proofs
+     - The cut proofs of ``dv/mutants`` set every undefined (x) constant of
+       the miter to 0 in both copies before they prove it. Each proof
+       therefore holds for that one choice of the values that a branch leaves
+       unassigned or that a read past the end of an array returns, and the
+       runner prints the number of such bits for every proof (up to 1,056, in
+       m67). An output port that a register drives directly is left undriven
+       by the cut in both copies and compared as 0 (m70).
    * - Noise-free outer points below the DR-1 edge SNR
      - ``tb_outer_points`` passes at seeds 1 to 3 with the S11.10 channel. A
        model run outside the make targets, over 600,000 two-layer 256-QAM REs
