@@ -41,7 +41,7 @@ all: lint test elab formal coverage
 
 # Every tool that the checks call must be on the path
 check-tools:
-	@for tool in $(VERILATOR) slang verible-verilog-format gcc $(PYTHON) $(SIM) $(SYNTH) sby yosys yices-smt2 z3 bitwuzla; do \
+	@for tool in $(VERILATOR) slang verible-verilog-format gcc $(PYTHON) $(SIM) $(SYNTH) sby yosys yosys-abc yices-smt2 z3 bitwuzla; do \
 		command -v $$tool >/dev/null || { echo "check-tools: missing $$tool"; exit 1; }; \
 		echo "check-tools: $$tool found"; \
 	done
