@@ -114,10 +114,10 @@ Missed targets
        new gap in the estimate stream would show at once.
    * - CI time of half an hour, and ten minutes for ``lint``, ``test``
        and ``elab``
-     - 52 min 57 s for the test command on two processors, of which
-       ``make test`` took 2,216 s and ``make formal`` 816 s (``.ci/run``).
+     - 54 min 17 s for the test command on two processors, of which
+       ``make test`` took 2,235 s and ``make formal`` 875 s (``.ci/run``).
        The test step runs the testbenches in both simulators and runs the
-       mutants, and the proof ``trellis_ctx_order`` alone took 644 s of the
+       mutants, and the proof ``trellis_ctx_order`` alone took 605 s of the
        formal step.
 
 Weaknesses
