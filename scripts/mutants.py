@@ -855,8 +855,9 @@ def prove(row, args, tree):
                  if not line.startswith("#") for word in line.split()]
         if not names:
             return "survived", f"{recipe.name} names no proof of make formal"
+        listed = formal_proofs(args.root)
         for name in names:
-            if name not in formal_proofs(args.root):
+            if name not in listed:
                 return "survived", f"{name} of {recipe.name} is not in FORMAL_PROOFS"
             if not (args.root / "dv" / "formal" / f"{name}.sby").exists():
                 return "survived", f"no dv/formal/{name}.sby"
