@@ -31,9 +31,12 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # Settings of single units. The macro columns of layout_macros.tcl keep each
 # macro's pin edge facing the cells, and the core must be high enough for them.
+# The ports of vol_dma stay off the left edge, behind its column, because their
+# nets would come down over the macros into the strip in front of the pins.
 ifeq ($(DESIGN_NAME),vol_dma)
   export CORE_UTILIZATION = 35
   export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
+  export PLACE_PINS_ARGS = -exclude left:*
 endif
 ifeq ($(DESIGN_NAME),vol_chol)
   export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)

@@ -1,12 +1,12 @@
-# Macro columns
+# Macro columns and diagonals
 
 # The RAM macros of the platform have every signal pin on their left edge.
 # Side by side, a macro's pin edge can face the back of its neighbour a few um
 # away, and the router then leaves violations along that edge. The macros of
-# the units below therefore stand in columns whose pin edges all face cells:
-# the first column at the left edge of the core (mirrored), the last at the
-# right edge, and the others back to back in pairs between them. Macros that
-# no column takes are left to the macro placer.
+# the units below therefore stand in columns or on a diagonal, with every pin
+# edge facing cells. Columns go at the core edges, mirrored at the left, with
+# the others back to back in pairs between them. Macros that neither takes are
+# left to the macro placer.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set halo [lindex $::env(MACRO_PLACE_HALO) 0]
@@ -87,10 +87,81 @@ proc place_columns {patterns} {
   puts "layout: [llength $columns] macro columns"
 }
 
-# Columns of each unit, left to right
+# Read the pitch, the first centre and the width of the M5 stripe pairs of the
+# power grid
+proc stripe_pairs {} {
+  set file [open $::env(PDN_TCL)]
+  set script [regsub -all {\\\n} [read $file] " "]
+  close $file
+  foreach line [split $script "\n"] {
+    if {[regexp {^\s*add_pdn_stripe\s.*-layer \{?M5\}?\s} $line] &&
+        [regexp -- {-width \{?([0-9.]+)} $line -> width] &&
+        [regexp -- {-spacing \{?([0-9.]+)} $line -> spacing] &&
+        [regexp -- {-pitch \{?([0-9.]+)} $line -> pitch] &&
+        [regexp -- {-offset \{?([0-9.]+)} $line -> offset]} {
+      return [list $pitch [expr {$offset + ($width + $spacing) / 2}] [expr {2 * $width + $spacing}]]
+    }
+  }
+  error "layout: no M5 stripes in $::env(PDN_TCL)"
+}
+
+# Move a pin edge so that the nearest M5 stripe pair runs inside the halo in
+# front of it, at least half a micron from the pins and from the row ends. A
+# stripe over the rows gets via stacks down to the M2 rails, which take M4
+# tracks from the pins and leave them only a narrow strip of M5 for their
+# jogs. Side is -1 where the halo lies left of the pins.
+proc clear_pin_edge {pin_edge side} {
+  global halo core_left
+  lassign [stripe_pairs] pitch first pair_width
+  set centre [expr {$pin_edge + $side * $halo / 2.0}]
+  set phase [expr {fmod($centre - $core_left - $first, $pitch)}]
+  if {$phase < 0} {
+    set phase [expr {$phase + $pitch}]
+  }
+  if {$phase >= $pitch / 2} {
+    set phase [expr {$phase - $pitch}]
+  }
+  set slack [expr {$halo / 2.0 - $pair_width / 2 - 0.5}]
+  if {abs($phase) <= $slack} {
+    return $pin_edge
+  }
+  return [expr {$pin_edge - $phase}]
+}
+
+# Place macros on a diagonal of the core between two x positions, left to
+# right and bottom to top, each in the middle of an equal slot with its pins
+# facing left. No band of the core then holds two of them, so a wire across
+# the core passes over one at most.
+proc place_diagonal {pattern left right} {
+  global core_bottom core_height
+  set macros [find_macros $pattern]
+  set master [[lindex $macros 0] getMaster]
+  set width [ord::dbu_to_microns [$master getWidth]]
+  set height [ord::dbu_to_microns [$master getHeight]]
+  set count [llength $macros]
+  set slot [expr {($right - $left) / $count}]
+  set x [expr {$left + ($slot - $width) / 2}]
+  set y [expr {$core_bottom + ($core_height / $count - $height) / 2}]
+  foreach inst $macros {
+    place_macro -macro_name [$inst getName] -location [list [clear_pin_edge $x -1] $y] -orientation R0
+    $inst setPlacementStatus LOCKED
+    set x [expr {$x + $slot}]
+    set y [expr {$y + $core_height / $count}]
+  }
+  puts "layout: diagonal of $count macros"
+}
+
+# Macros of each unit
 switch -- $::env(DESIGN_NAME) {
   vol_dma {
-    place_columns {u_wr.u_beat_ram.* u_rd.u_buffer.*}
+    # Give each read buffer macro a stretch of cells of its own in front of
+    # its pins. Stacked at the core edge, the four shared one strip with the
+    # ports behind them, whose nets came down over the macros into it.
+    set beat [find_macros u_wr.u_beat_ram.*]
+    set width [ord::dbu_to_microns [[[lindex $beat 0] getMaster] getWidth]]
+    set pin_edge [clear_pin_edge [expr {$core_left + $halo + $width}] 1]
+    place_column $beat [expr {$pin_edge - $width}] MY
+    place_diagonal u_rd.u_buffer.* [expr {$pin_edge + $halo}] $core_right
   }
   vol_chol {
     place_columns {u_hs_ram.* u_ring.u_work_ram.* g_row*}
