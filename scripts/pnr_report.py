@@ -11,6 +11,7 @@ ANTENNA_NETS = re.compile(r"\[INFO ANT-0002\] Found (\d+) net violations\.")
 ANTENNA_PINS = re.compile(r"\[INFO ANT-0001\] Found (\d+) pin violations\.")
 DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
 CELL_ROW = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+(\d+(?:\.\d+)?)$")
+UNROUTED = re.compile(r"^unrouted nets (\d+) of (\d+)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
 
@@ -117,6 +118,13 @@ def unit_results(work, unit):
     if listed != drc:
         raise ReportError(f"{drc_path} lists {listed} violations, the router counted {drc}")
 
+    # Count the nets left without wire, which the final report's hook writes
+    unrouted_path = reports / "6_unrouted.rpt"
+    counts = [match for match in map(UNROUTED.match, read(unrouted_path)) if match]
+    if not counts or int(counts[-1].group(2)) == 0:
+        raise ReportError(f"no count of unrouted nets in {unrouted_path}")
+    unrouted = int(counts[-1].group(1))
+
     # Count the antenna violations left after routing
     antenna_nets = last_count(route, ANTENNA_NETS, "antenna net count", route_path)
     antenna_pins = last_count(route, ANTENNA_PINS, "antenna pin count", route_path)
@@ -136,6 +144,7 @@ def unit_results(work, unit):
         "setup": setup,
         "hold": hold,
         "drc": drc,
+        "unrouted": unrouted,
         "antenna_nets": antenna_nets,
         "antenna_pins": antenna_pins,
         "area": area,
@@ -165,18 +174,18 @@ def main():
             continue
         result = results[unit]
         print(f"pnr: {unit} setup {result['setup']:+.1f} ps at WC, hold {result['hold']:+.1f} ps at BC, "
-              f"{result['drc']} router violations, antenna violations on {result['antenna_nets']} nets "
-              f"and {result['antenna_pins']} pins")
+              f"{result['drc']} router violations, {result['unrouted']} unrouted nets, "
+              f"antenna violations on {result['antenna_nets']} nets and {result['antenna_pins']} pins")
     if failed:
         sys.exit(1)
 
     # Print one line per unit
     print()
-    print(f"{'unit':<12} {'setup WC ps':>11} {'hold BC ps':>10} {'drc':>5} {'antenna':>7} "
+    print(f"{'unit':<12} {'setup WC ps':>11} {'hold BC ps':>10} {'drc':>5} {'unrouted':>8} {'antenna':>7} "
           f"{'area um2':>9} {'util %':>6} {'macros':>6} {'cells':>8} {'time s':>7}")
     for unit, result in results.items():
         print(f"{unit:<12} {result['setup']:>+11.1f} {result['hold']:>+10.1f} {result['drc']:>5} "
-              f"{result['antenna_nets']:>7} "
+              f"{result['unrouted']:>8} {result['antenna_nets']:>7} "
               f"{result['area']:>9,.0f} {result['utilization']:>6.0f} {result['macros']:>6} "
               f"{result['cells']:>8,} {result['seconds']:>7.0f}")
 
@@ -189,6 +198,8 @@ def main():
             misses.append(f"{unit} misses hold at BC by {-result['hold']:.1f} ps")
         if result["drc"]:
             misses.append(f"{unit} has {result['drc']} router violations")
+        if result["unrouted"]:
+            misses.append(f"{unit} has {result['unrouted']} unrouted nets")
         if result["antenna_nets"] or result["antenna_pins"]:
             misses.append(f"{unit} has antenna violations")
     for miss in misses:
