@@ -138,6 +138,7 @@ module vol_ram_1r1w #(
     // Select the row of the last read, the only logic behind the macros
     if (Rows > 1) begin : g_rows
       logic [RowW-1:0] read_row_q;
+      logic [2**RowW-1:0][PadW-1:0] rdata_pad;
 
       always_ff @(posedge clk_i) begin
         if (re_i) begin
@@ -145,13 +146,35 @@ module vol_ram_1r1w #(
         end
       end
 
-      assign rdata_o = Width'(rdata_row[read_row_q]);
+      // Pad the rows to the row range, so that the select never passes
+      // their end
+      assign rdata_pad = (2 ** RowW * PadW)'(rdata_row);
+      assign rdata_o   = Width'(rdata_pad[read_row_q]);
     end else begin : g_one_row
       assign rdata_o = Width'(rdata_row[0]);
     end
 
   end else begin : g_registers
     logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] read_word;
+
+    // Read a depth that is no power of two through zero words up to the
+    // address range, so that no read passes the end of the array
+    if (Depth == 2 ** AddrW) begin : g_full
+      assign read_word = mem[raddr_i];
+    end else begin : g_padded
+      logic [Width-1:0] word[2**AddrW];
+
+      for (genvar a = 0; a < 2 ** AddrW; a++) begin : g_word
+        if (a < Depth) begin : g_stored
+          assign word[a] = mem[a];
+        end else begin : g_zero
+          assign word[a] = '0;
+        end
+      end
+
+      assign read_word = word[raddr_i];
+    end
 
     // Read data one cycle after the request; a read of the word written in
     // the same cycle returns the old word
@@ -160,7 +183,7 @@ module vol_ram_1r1w #(
         mem[waddr_i] <= wdata_i;
       end
       if (re_i) begin
-        rdata_o <= mem[raddr_i];
+        rdata_o <= read_word;
       end
     end
   end
