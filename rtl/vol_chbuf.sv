@@ -39,6 +39,7 @@ module vol_chbuf
   localparam int unsigned Entries = Cfg.group_sc;
   localparam int unsigned WordW = 256;
   localparam int unsigned RamAddrW = $clog2(Entries);
+  localparam int unsigned EstRange = 2 ** EstIdxW;
 
   // Ports, in the order of the REs through detection
   localparam int unsigned Ports = 3;
@@ -138,16 +139,22 @@ module vol_chbuf
   // Read requests
   // ---------------------------------------------------------------------------
 
-  // Find the group each port reads and whether its entry is there
+  // Find the group each port reads and whether its entry is there. The
+  // written flags are padded to the estimate range, so that no read passes
+  // their end.
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       logic [1:0] ahead;
+      logic [EstRange-1:0] cur_flags;
+      logic [EstRange-1:0] next_flags;
       ahead = (p == PortLlr) ? 2'd0 : ahead_q[p][rd[p].half];
+      cur_flags = EstRange'(cur_written[rd[p].half]);
+      next_flags = EstRange'(next_written[rd[p].half]);
       rd_next[p] = (ahead == 2'd1);
       if (ahead == 2'd0) begin
-        rd_avail[p] = cur_const_valid_q[rd[p].half] && cur_written[rd[p].half][rd[p].est];
+        rd_avail[p] = cur_const_valid_q[rd[p].half] && cur_flags[rd[p].est];
       end else if (ahead == 2'd1) begin
-        rd_avail[p] = next_const_valid_q[rd[p].half] && next_written[rd[p].half][rd[p].est];
+        rd_avail[p] = next_const_valid_q[rd[p].half] && next_flags[rd[p].est];
       end else begin
         rd_avail[p] = 1'b0;
       end
