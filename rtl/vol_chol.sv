@@ -261,9 +261,28 @@ module vol_chol
   // Gain, slope and pivots
   // ---------------------------------------------------------------------------
 
+  // Output queue entry, written at retirement and with the results
+  typedef struct packed {
+    logic half;
+    logic [EstIdxW-1:0] est;
+    logic last;
+    logic poisoned;
+    logic [JobSeqW-1:0] jseq;
+    logic [2:0] nt;
+    logic [1:0][KappaW-1:0] kappa;
+    logic [1:0][1:0][DfeW-1:0] dfe;
+    logic [1:0][IsqW-1:0] winv_m;
+    logic [1:0][IsqExpW-1:0] winv_e;
+    logic [MaxLayers-1:0][PivotW-1:0] pivot;
+    logic [MaxLayers-1:0] erase;
+    logic [2:0] count;
+    logic [PivotW-1:0] pivot_min;
+  } out_entry_t;
+
   logic [OutPtrW-1:0] out_wr_q;
   logic [OutPtrW-1:0] out_rd_q;
   logic [OutPtrW:0] out_alloc_q;
+  out_entry_t head;
   logic post_valid;
   logic [1:0][KappaW-1:0] post_kappa;
   logic [1:0][1:0][DfeW-1:0] post_dfe;
@@ -286,10 +305,14 @@ module vol_chol
   deep_tag_t deff_tag;
   logic [GW-1:0] deff;
   logic [RingSlots-1:0][1:0][GW-1:0] deff_q;
+  logic [2**RingSlotW-1:0][1:0][GW-1:0] deff_slots;
   logic [RingSlots-1:0] deep_pending_q;
 
   assign deep_tag.slot = deep_slot;
   assign deep_tag.lane = deep_lane;
+
+  // Pad the pivots to the slot range, so that no read passes their end
+  assign deff_slots = (2 ** RingSlotW * 2 * GW)'(deff_q);
 
   always_ff @(posedge clk_i) begin
     if (deff_valid) begin
@@ -329,7 +352,7 @@ module vol_chol
       .deep_deff_o (deff),
       .in_valid_i  (ret_valid),
       .d1_i        (ret_d1),
-      .deff_i      (deff_q[ret_slot]),
+      .deff_i      (deff_slots[ret_slot]),
       .d2_i        (ret_d2),
       .l21_i       (ret_l21),
       .im2_i       (ret_im2),
@@ -406,7 +429,6 @@ module vol_chol
   // only the head in place needs its layer count.
   logic [MaxLayers-1:0][RowMaxW-1:0] row_rdata;
   logic [MaxOrders-1:0][MaxLayers-1:0][RowMaxW-1:0] head_row_q;
-  logic [2:0] out_nt_q[OutDepth];
   logic [2:0] head_nt;
   logic [2:0] fill_t;
   logic [2:0] fill_t_q;
@@ -415,7 +437,7 @@ module vol_chol
   logic [LayerW-1:0] fill_cap_t_q;
   logic [2:0] fill_cnt_q;
 
-  assign head_nt = out_nt_q[out_rd_q];
+  assign head_nt = head.nt;
   assign fill_t  = wr_fire ? '0 : fill_t_q;
   assign fill_re = out_re && (wr_fire || fill_t_q < head_nt);
 
@@ -467,19 +489,9 @@ module vol_chol
   // ---------------------------------------------------------------------------
 
   logic [OutDepth-1:0] out_done_q;
-  logic out_half_q[OutDepth];
-  logic [EstIdxW-1:0] out_est_q[OutDepth];
-  logic out_last_q[OutDepth];
-  logic out_poisoned_q[OutDepth];
-  logic [JobSeqW-1:0] out_jseq_q[OutDepth];
-  logic [1:0][KappaW-1:0] out_kappa_q[OutDepth];
-  logic [1:0][1:0][DfeW-1:0] out_dfe_q[OutDepth];
-  logic [1:0][IsqW-1:0] out_winv_m_q[OutDepth];
-  logic [1:0][IsqExpW-1:0] out_winv_e_q[OutDepth];
-  logic [MaxLayers-1:0][PivotW-1:0] out_pivot_q[OutDepth];
-  logic [MaxLayers-1:0] out_erase_q[OutDepth];
-  logic [2:0] out_count_q[OutDepth];
-  logic [PivotW-1:0] out_min_q[OutDepth];
+  out_entry_t [OutDepth-1:0] out_q;
+  logic [2**OutPtrW-1:0] out_done;
+  out_entry_t [2**OutPtrW-1:0] out_entries;
 
   // Rows that an ordering computes itself, and rows it shares with the
   // ordering before it
@@ -525,32 +537,38 @@ module vol_chol
   // Store the fields of the retiring estimate and its results
   always_ff @(posedge clk_i) begin
     if (ret_valid) begin
-      out_half_q[out_wr_q] <= ret_half;
-      out_est_q[out_wr_q] <= ret_est;
-      out_last_q[out_wr_q] <= ret_last;
-      out_poisoned_q[out_wr_q] <= ret_meta.poisoned;
-      out_jseq_q[out_wr_q] <= ret_meta.jseq;
-      out_nt_q[out_wr_q] <= ret_nt;
+      out_q[out_wr_q].half <= ret_half;
+      out_q[out_wr_q].est <= ret_est;
+      out_q[out_wr_q].last <= ret_last;
+      out_q[out_wr_q].poisoned <= ret_meta.poisoned;
+      out_q[out_wr_q].jseq <= ret_meta.jseq;
+      out_q[out_wr_q].nt <= ret_nt;
     end
     if (post_valid) begin
-      out_kappa_q[post_tag] <= post_kappa;
-      out_dfe_q[post_tag] <= post_dfe;
-      out_winv_m_q[post_tag] <= post_winv_m;
-      out_winv_e_q[post_tag] <= post_winv_e;
-      out_pivot_q[post_tag] <= post_pivot;
-      out_erase_q[post_tag] <= post_erase;
-      out_count_q[post_tag] <= post_count;
-      out_min_q[post_tag] <= post_min;
+      out_q[post_tag].kappa <= post_kappa;
+      out_q[post_tag].dfe <= post_dfe;
+      out_q[post_tag].winv_m <= post_winv_m;
+      out_q[post_tag].winv_e <= post_winv_e;
+      out_q[post_tag].pivot <= post_pivot;
+      out_q[post_tag].erase <= post_erase;
+      out_q[post_tag].count <= post_count;
+      out_q[post_tag].pivot_min <= post_min;
     end
   end
 
+  // Pad the queue to the pointer range, so that no read of the head passes
+  // its end
+  assign out_done = (2 ** OutPtrW)'(out_done_q);
+  assign out_entries = (2 ** OutPtrW * $bits(out_entry_t))'(out_q);
+  assign head = out_entries[out_rd_q];
+
   // Assemble the head entry
-  assign wr_valid_o = out_done_q[out_rd_q] && (fill_cnt_q == head_nt);
+  assign wr_valid_o = out_done[out_rd_q] && (fill_cnt_q == head_nt);
 
   always_comb begin
-    wr_o.half = out_half_q[out_rd_q];
-    wr_o.est = out_est_q[out_rd_q];
-    wr_o.last = out_last_q[out_rd_q];
+    wr_o.half = head.half;
+    wr_o.est = head.est;
+    wr_o.last = head.last;
     wr_o.entry.hs = head_hs;
     wr_o.entry.fac = '0;
     for (int t = 0; t < MaxOrders; t++) begin
@@ -574,14 +592,14 @@ module vol_chol
       end
     end
     for (int t = 0; t < 2; t++) begin
-      wr_o.entry.fac[t].kappa  = out_kappa_q[out_rd_q][t];
-      wr_o.entry.fac[t].dfe    = out_dfe_q[out_rd_q][t];
-      wr_o.entry.fac[t].winv_m = out_winv_m_q[out_rd_q][t];
-      wr_o.entry.fac[t].winv_e = out_winv_e_q[out_rd_q][t];
+      wr_o.entry.fac[t].kappa  = head.kappa[t];
+      wr_o.entry.fac[t].dfe    = head.dfe[t];
+      wr_o.entry.fac[t].winv_m = head.winv_m[t];
+      wr_o.entry.fac[t].winv_e = head.winv_e[t];
     end
-    wr_o.entry.pivot = out_pivot_q[out_rd_q];
-    wr_o.entry.erase = out_erase_q[out_rd_q];
-    wr_o.entry.poisoned = out_poisoned_q[out_rd_q];
+    wr_o.entry.pivot = head.pivot;
+    wr_o.entry.erase = head.erase;
+    wr_o.entry.poisoned = head.poisoned;
   end
 
   // Report the pivots of every written estimate
@@ -595,9 +613,9 @@ module vol_chol
 
   always_ff @(posedge clk_i) begin
     if (wr_fire) begin
-      floor_jseq_o  <= out_jseq_q[out_rd_q];
-      floor_count_o <= out_count_q[out_rd_q];
-      pivot_min_o   <= out_min_q[out_rd_q];
+      floor_jseq_o  <= head.jseq;
+      floor_count_o <= head.count;
+      pivot_min_o   <= head.pivot_min;
     end
   end
 
