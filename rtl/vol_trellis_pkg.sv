@@ -296,29 +296,33 @@ package vol_trellis_pkg;
 
   localparam axis_tab_t AxisLevel = axis_table();
 
-  // Level pair of a label
+  // Level pair of a label. The label is first shifted to the top of its
+  // word, so that every axis bit sits at a fixed place and the unused places
+  // read as zero.
   function automatic logic [1:0][LevelW-1:0] label_levels(logic [LabelW-1:0] label,
                                                           vol_mod_e modulation);
     logic [1:0][LevelW-1:0] levels;
+    logic [LabelW-1:0] top;
     logic [3:0] bits;
+    top = label << (LabelW - 2 * (int'(modulation) + 1));
     for (int axis = 0; axis < 2; axis++) begin
-      bits = '0;
       for (int i = 0; i < 4; i++) begin
-        if (2 * i + axis < 2 * (int'(modulation) + 1)) begin
-          bits[i] = label[2*(int'(modulation)+1)-1-2*i-axis];
-        end
+        bits[i] = top[LabelW-1-2*i-axis];
       end
       levels[axis] = AxisLevel[modulation][bits];
     end
     return levels;
   endfunction
 
-  // Factor l(row, col) of an ordering, row below col
+  // Factor l(row, col) of an ordering, row below col. The factors are padded
+  // to the index range, so that an index past them reads zero.
   function automatic logic [1:0][LW-1:0] factor_at(logic [5:0][1:0][LW-1:0] l_off, logic [1:0] row,
                                                    logic [1:0] col);
     logic [2:0] index;
-    index = 3'((int'(row) * (int'(row) - 1)) / 2 + int'(col));
-    return (index < 3'd6) ? l_off[index] : '0;
+    logic [7:0][1:0][LW-1:0] padded;
+    index  = 3'((int'(row) * (int'(row) - 1)) / 2 + int'(col));
+    padded = (8 * 2 * LW)'(l_off);
+    return padded[index];
   endfunction
 
 endpackage
