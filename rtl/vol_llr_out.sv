@@ -452,6 +452,7 @@ module vol_llr_out
   logic rec_push;
   entry_t entry_in;
   entry_t [Slots-1:0] entry_q;
+  entry_t [2**PtrW-1:0] entry_slots;
   logic [PtrW-1:0] rec_write_q;
   logic [SlotW-1:0] ready_count_q;
   logic [1:0] held_count_q;
@@ -504,17 +505,20 @@ module vol_llr_out
     end
   end
 
+  // Pad the entries to the slot range, so that no read passes their end
+  assign entry_slots = (2 ** PtrW * $bits(entry_t))'(entry_q);
+
   // Read the layers of the oldest complete RE, one per cycle
   // At most two REs are between their first read and the packer, one in the assembly and
   // one in the output register, so that a word never reaches a full assembly.
   assign fetch_start = (ready_count_q != '0) && !fetch_on_q && (held_count_q < 2'd2 || rec_pop);
   assign fetch = fetch_start || fetch_on_q;
   assign fetch_layer = fetch_on_q ? fetch_layer_q : '0;
-  assign fetch_last = fetch && (3'(fetch_layer) + 3'd1 >= entry_q[fetch_slot_q].nt);
+  assign fetch_last = fetch && (3'(fetch_layer) + 3'd1 >= entry_slots[fetch_slot_q].nt);
   assign fetch_word.layer = fetch_layer;
   assign fetch_word.first = !fetch_on_q;
   assign fetch_word.last = fetch_last;
-  assign fetch_word.entry = entry_q[fetch_slot_q];
+  assign fetch_word.entry = entry_slots[fetch_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
