@@ -49,6 +49,8 @@ module vol_mf_result
 
   logic [Slots-1:0][OrderW-1:0] last_order_q;
   logic [Slots-1:0] linear_q;
+  logic [2**SlotW-1:0][OrderW-1:0] last_order;
+  logic [2**SlotW-1:0] linear;
   logic [CountW-1:0] done_q;
   logic done;
   logic start;
@@ -70,6 +72,10 @@ module vol_mf_result
       linear_q[join_slot_i] <= join_linear_i;
     end
   end
+
+  // Pad the notes to the slot range, so that no read passes their end
+  assign last_order = (2 ** SlotW * OrderW)'(last_order_q);
+  assign linear = (2 ** SlotW)'(linear_q);
 
   // ---------------------------------------------------------------------------
   // Stores
@@ -149,7 +155,7 @@ module vol_mf_result
   assign start = (done_q != '0) && !filling_q && (!head_valid_q || pop_i);
   assign read_en = start || (filling_q && more_q);
   assign read_order = start ? '0 : read_order_q;
-  assign read_final = start ? (last_order_q[read_slot_q] == '0) : (read_order_q == seq_last_q);
+  assign read_final = start ? (last_order[read_slot_q] == '0) : (read_order_q == seq_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,9 +193,9 @@ module vol_mf_result
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      seq_last_q <= last_order_q[read_slot_q];
-      head_last_q <= last_order_q[read_slot_q];
-      head_linear_q <= linear_q[read_slot_q];
+      seq_last_q <= last_order[read_slot_q];
+      head_last_q <= last_order[read_slot_q];
+      head_linear_q <= linear[read_slot_q];
     end
   end
 
