@@ -29,25 +29,21 @@ EQCHECK ?= eqcheck
 EQCHECK_LIBS = $(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)
 EQCHECK_THREADS ?= 2
 EQCHECK_WALL_S ?= 1800
-# Unknown reference values: auto takes them as don't-care where the findings
-# name one, free never does. A run with free shows whether a proof rests on them.
-EQCHECK_GOLDEN_X ?= auto
 
 # Prove a routed netlist equal to the RTL of its top, with the stages of its
 # synthesis as hints and the top's parameters of its synthesis. The checker
 # refuses inputs in its working folder, so they go one folder below it, and
-# only its exit 0 is a pass. Where the reference findings name an unknown
-# value (a read past the end of an array), the netlist may give any value
-# there, so those bits are taken as don't-care. The findings that name one are
-# printed with the choice.
+# only its exit 0 is a pass. Unknown reference values are always held free, so
+# the netlist must agree whatever they hold. A reference whose findings still
+# name an unknown value (kind x, such as a read past the end of an array) fails
+# the unit after the proof, because a netlist may give any value there. The
+# findings of that kind and the reads past an end are printed.
 #   $(call pnr_equivalence,TOP,FILELIST,STAGES,NETLIST,DIR[,PARAMETERS])
 pnr_equivalence = { rm -rf $(5) && mkdir -p $(5)/in && \
 	cp $(4) $(5)/in/net.v && cp -r $(3) $(5)/in/stages && \
 	$(SYNTH) ref --top $(1) $(foreach setting,$(6),-G $(setting)) $(foreach lib,$(EQCHECK_LIBS),--lib $(lib)) -D VOL_RAM_MACROS -f $(2) \
 		-o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
-	golden_x=free && { test "$(EQCHECK_GOLDEN_X)" = free || ! grep -q '^x ' $(5)/in/findings.txt || golden_x=dont_care; } && \
-	{ grep -h '^x \|can pass the end' $(5)/in/findings.txt | sed 's/^/equivalence: $(1) finding /'; \
-		echo "equivalence: $(1) golden_x $$golden_x"; } && \
+	{ grep -h '^x \|can pass the end' $(5)/in/findings.txt | sed 's/^/equivalence: $(1) finding /'; true; } && \
 	printf '%s\n' \
 		"input_paths:" \
 		"  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -56,7 +52,7 @@ pnr_equivalence = { rm -rf $(5) && mkdir -p $(5)/in && \
 		"verilog_design2_top: '$(1)'" \
 		"liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQCHECK_LIBS),'$(lib)'))]" \
 		"mode: replace" \
-		"golden_x: $$golden_x" \
+		"golden_x: free" \
 		"coarse_cells: true" \
 		"clock: ['clk_i']" \
 		"hints: ['in/stages']" \
@@ -64,7 +60,9 @@ pnr_equivalence = { rm -rf $(5) && mkdir -p $(5)/in && \
 		"budget_wall_s: $(EQCHECK_WALL_S)" \
 		"report_json: report.json" > $(5)/job.yaml && \
 	( cd $(5) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-		grep -h 'Verdict:' eqcheck.log | sed 's/^.*Verdict:/equivalence: $(1)/'; exit $$status ); }
+		grep -h 'Verdict:' eqcheck.log | sed 's/^.*Verdict:/equivalence: $(1)/'; \
+		if grep -q '^x ' in/findings.txt; then echo "equivalence: $(1) reference holds unknown values"; status=1; fi; \
+		exit $$status ); }
 
 comma := ,
 empty :=
