@@ -7,11 +7,16 @@ package vol_trellis_pkg;
   // Context sizes
   localparam int unsigned TrContexts = 16;
   localparam int unsigned TrCtxW = $clog2(TrContexts);
-  localparam int unsigned TrSteps = 12;
-  localparam int unsigned TrStepW = 4;
-  localparam int unsigned TrPairW = 3;  // steps are stored two to a word
-  localparam int unsigned TrSets = 8;  // steps that leave survivors
-  localparam int unsigned TrSetW = 3;
+
+  // Steps of an RE at the most layers. The two orderings of a pair share all
+  // but their last two depths, so NT orderings take NT^2/2 + NT steps, and every
+  // step but the NT last-depth steps leaves a survivor set.
+  localparam int unsigned TrSteps = MaxLayers * MaxLayers / 2 + MaxLayers;
+  localparam int unsigned TrStepW = $clog2(TrSteps);
+  localparam int unsigned TrPairW = $clog2((TrSteps + 1) / 2);  // steps are stored two to a word
+  localparam int unsigned TrSets = TrSteps - MaxLayers;
+  localparam int unsigned TrSetW = $clog2(TrSets);
+
   localparam int unsigned TrSlots = 16;
   localparam int unsigned TrParts = 4;
   localparam int unsigned TrPassW = 6;
