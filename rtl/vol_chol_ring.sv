@@ -59,42 +59,17 @@ module vol_chol_ring
 
   localparam int unsigned StepW = 4;
   localparam int unsigned MatW = GW + 1;
-  localparam int unsigned HalfW = 17;
-  localparam int unsigned FullW = MatW + IsqW + 1;
-  localparam int unsigned SchurHalfW = 12;
-  localparam int unsigned SchurPartW = LW + SchurHalfW + 1;
-  localparam int unsigned SchurW = 2 * LW + 2;
-  localparam int unsigned SubW = SchurW - LFrac + 1;
   localparam int unsigned NumOff = 6;
   localparam int unsigned NumCol = 3;
+  localparam int unsigned NumVal = 1 + 2 * NumCol;
   localparam int unsigned WriteStage = 11;
   localparam int unsigned SlotRange = 2 ** SlotW;
-
-  // Working matrix, lower triangle in depth order (l21 l31 l32 l41 l42 l43)
-  typedef struct packed {
-    logic signed [MaxLayers-1:0][MatW-1:0]   diag;
-    logic signed [NumOff-1:0][1:0][MatW-1:0] off;
-  } mat_t;
 
   // Gram matrix as it arrives, upper triangle (g01 g02 g03 g12 g13 g23)
   typedef struct packed {
     logic [MaxLayers-1:0][GW-1:0]   diag;
     logic [NumOff-1:0][1:0][GW-1:0] off;
   } gram_t;
-
-  typedef struct packed {
-    logic [LayerW-1:0] t;
-    logic [LayerW-1:0] row;
-    logic reload;
-  } step_t;
-
-  typedef struct packed {
-    logic [SlotW-1:0] slot;
-    logic [LayerW-1:0] t;
-    logic [LayerW-1:0] row;
-    logic signed [MatW-1:0] d;
-    logic signed [NumCol-1:0][1:0][MatW-1:0] col;
-  } isq_tag_t;
 
   // Top-left 3x3 block of the working matrix, the part that a step after the
   // first of an ordering reads or updates
@@ -104,7 +79,7 @@ module vol_chol_ring
   } block_t;
 
   // ---------------------------------------------------------------------------
-  // Orderings and step lists
+  // Steps per estimate
   // ---------------------------------------------------------------------------
 
   function automatic logic [StepW-1:0] step_count(logic [2:0] nt);
@@ -114,123 +89,6 @@ module vol_chol_ring
       3'd4: return StepW'(12);
       default: return StepW'(1);
     endcase
-  endfunction
-
-  // Shared prefix rows are skipped, the orderings that own them supply them
-  function automatic step_t step_info(logic [2:0] nt, logic [StepW-1:0] index);
-    localparam step_t Nt3Steps[8] = '{5'h05, 5'h02, 5'h00, 5'h0D, 5'h0A, 5'h15, 5'h12, 5'h10};
-    // Twelve steps at NT 4, padded with zeros to the range of the step index
-    localparam step_t Nt4Steps[16] = '{
-        5'h07,
-        5'h04,
-        5'h02,
-        5'h00,
-        5'h0F,
-        5'h0C,
-        5'h17,
-        5'h14,
-        5'h12,
-        5'h10,
-        5'h1F,
-        5'h1C,
-        5'h00,
-        5'h00,
-        5'h00,
-        5'h00
-    };
-    step_t info;
-    if (nt == 3'd1) begin
-      info.t = '0;
-      info.row = LayerW'(nt - 3'd1 - 3'(index));
-      info.reload = (index == '0);
-      return info;
-    end
-    unique case (nt)
-      3'd3: info = Nt3Steps[index[2:0]];
-      3'd4: info = Nt4Steps[index];
-      default: info = {1'b0, index[1], 1'b0, ~index[0], ~index[0]};
-    endcase
-    return info;
-  endfunction
-
-  // Layer searched at each depth of an ordering
-  function automatic logic [MaxLayers-1:0][LayerW-1:0] order_layers(logic [2:0] nt,
-                                                                    logic [LayerW-1:0] t);
-    logic [MaxLayers-1:0][LayerW-1:0] layers;
-    layers = {2'd3, 2'd2, 2'd1, 2'd0};
-    if (nt == 3'd1) begin
-      return layers;
-    end
-    unique case (nt)
-      3'd2: if (t == 2'd1) layers = {2'd3, 2'd2, 2'd0, 2'd1};
-      3'd3:
-      unique case (t)
-        2'd1: layers = {2'd3, 2'd1, 2'd2, 2'd0};
-        2'd2: layers = {2'd3, 2'd0, 2'd2, 2'd1};
-        default: ;
-      endcase
-      default:
-      unique case (t)
-        2'd1: layers = {2'd2, 2'd3, 2'd1, 2'd0};
-        2'd2: layers = {2'd1, 2'd0, 2'd3, 2'd2};
-        2'd3: layers = {2'd0, 2'd1, 2'd3, 2'd2};
-        default: ;
-      endcase
-    endcase
-    return layers;
-  endfunction
-
-  // Index of g_kl, k < l, in the Gram record
-  function automatic logic [2:0] upper_index(logic [LayerW-1:0] k, logic [LayerW-1:0] l);
-    unique case ({
-      k, l
-    })
-      4'b0001: return 3'd0;
-      4'b0010: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0110: return 3'd3;
-      4'b0111: return 3'd4;
-      default: return 3'd5;
-    endcase
-  endfunction
-
-  // Index of entry (row, col), row > col, in the lower triangle
-  function automatic logic [2:0] lower_index(int row, int col);
-    return 3'((row * (row - 1)) / 2 + col);
-  endfunction
-
-  // Permute the Gram matrix into depth order
-  function automatic mat_t permute(mat_t gram, logic [MaxLayers-1:0][LayerW-1:0] layers);
-    mat_t work;
-    for (int row = 0; row < MaxLayers; row++) begin
-      work.diag[row] = gram.diag[layers[row]];
-      for (int col = 0; col < row; col++) begin
-        logic [LayerW-1:0] row_layer;
-        logic [LayerW-1:0] col_layer;
-        row_layer = layers[row];
-        col_layer = layers[col];
-        if (row_layer < col_layer) begin
-          work.off[lower_index(row, col)] = gram.off[upper_index(row_layer, col_layer)];
-        end else begin
-          work.off[lower_index(row, col)][0] = gram.off[upper_index(col_layer, row_layer)][0];
-          work.off[lower_index(row, col)][1] = -gram.off[upper_index(col_layer, row_layer)][1];
-        end
-      end
-    end
-    return work;
-  endfunction
-
-  function automatic mat_t widen(gram_t gram);
-    mat_t wide;
-    for (int k = 0; k < MaxLayers; k++) begin
-      wide.diag[k] = MatW'($signed(gram.diag[k]));
-    end
-    for (int index = 0; index < NumOff; index++) begin
-      for (int part = 0; part < 2; part++) begin
-        wide.off[index][part] = MatW'($signed(gram.off[index][part]));
-      end
-    end
-    return wide;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -352,10 +210,9 @@ module vol_chol_ring
   logic issue;
   logic [2:0] step_nt;
   logic [StepW-1:0] step_index;
-  step_t info;
+  logic step_reload;
   gram_t gram_in;
   gram_t gram_src;
-  mat_t work_src;
   block_t work_back;
   block_t work_issued;
   logic [GW-1:0] step_load;
@@ -367,28 +224,14 @@ module vol_chol_ring
   assign load_new = in_valid_i && in_ready_o;
   assign issue = load_new || (cur_busy && !cur_done);
 
-  // A step after the first of an ordering takes the block that the previous
-  // step of the slot wrote back two cycles ago
+  // Start the step from a new estimate or from the copy of the next slot
   always_comb begin
     step_nt = load_new ? in_nt_i : nxt_nt_q;
     step_index = load_new ? '0 : nxt_step_q;
     step_load = load_new ? in_load_i : nxt_load_q;
-    info = step_info(step_nt, step_index);
     gram_in.diag = gram_i.g_diag;
     gram_in.off = gram_i.g_off;
     gram_src = load_new ? gram_in : nxt_gram_q;
-    work_src = permute(widen(gram_src), order_layers(step_nt, info.t));
-    if (!info.reload) begin
-      work_src = '0;
-      for (int k = 0; k < NumCol; k++) begin
-        work_src.diag[k] = work_back.diag[k];
-        work_src.off[k]  = work_back.off[k];
-      end
-    end
-    for (int k = 0; k < NumCol; k++) begin
-      work_issued.diag[k] = work_src.diag[k];
-      work_issued.off[k]  = work_src.off[k];
-    end
   end
 
   // Turn the ring
@@ -431,208 +274,104 @@ module vol_chol_ring
     end
   end
 
-  // Stage 1: pivot and column of the step
-  logic s1_valid_q;
-  logic [SlotW-1:0] s1_slot_q;
-  logic [LayerW-1:0] s1_t_q;
-  logic [LayerW-1:0] s1_row_q;
-  logic signed [MatW-1:0] s1_pivot_q;
-  logic signed [NumCol-1:0][1:0][MatW-1:0] s1_col_q;
-  logic [GW-1:0] s1_load_q;
+  // Permute the Gram matrix or take the write-back, and register the pivot
+  // and column of the step
+  logic s1_valid;
+  logic [SlotW-1:0] s1_slot;
+  logic [LayerW-1:0] s1_t;
+  logic [LayerW-1:0] s1_row;
+  logic signed [MatW-1:0] s1_pivot;
+  logic signed [NumCol-1:0][1:0][MatW-1:0] s1_col;
+  logic [GW-1:0] s1_load;
+  logic signed [NumCol-1:0][MatW-1:0] issued_diag;
+  logic signed [NumCol-1:0][1:0][MatW-1:0] issued_off;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      s1_slot_q  <= ptr_q;
-      s1_t_q     <= info.t;
-      s1_row_q   <= info.row;
-      s1_load_q  <= step_load;
-      s1_pivot_q <= work_src.diag[info.row];
-      for (int col = 0; col < NumCol; col++) begin
-        s1_col_q[col] <= '0;
-        for (int row = 1; row < MaxLayers; row++) begin
-          if (col < row && info.row == LayerW'(row)) begin
-            s1_col_q[col] <= work_src.off[lower_index(row, col)];
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Inverse pivot
-  // ---------------------------------------------------------------------------
-
-  logic signed [MatW-1:0] s1_d;
-  isq_tag_t s1_tag;
-  logic isq_valid;
-  logic [IsqW-1:0] isq_y;
-  logic signed [IsqExpW-1:0] isq_k;
-  isq_tag_t isq_tag;
-
-  // Floor the pivot at the loading
-  always_comb begin
-    s1_d = (s1_pivot_q > $signed({1'b0, s1_load_q})) ? s1_pivot_q : $signed({1'b0, s1_load_q});
-    s1_tag.slot = s1_slot_q;
-    s1_tag.t = s1_t_q;
-    s1_tag.row = s1_row_q;
-    s1_tag.d = s1_d;
-    s1_tag.col = s1_col_q;
-  end
-
-  // Lower the inverse pivot below its exact value, so that its error only
-  // raises the later pivots and the small pivot of nearly collinear layers
-  // does not cancel below the floor. Row rounding can still move a pivot
-  // either way.
-  vol_isq #(
-      .Cfg  (Cfg),
-      .tag_t(isq_tag_t),
-      .Bias (3)
-  ) u_isq (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(s1_valid_q),
-      .x_i    (GW'(s1_d)),
-      .frac_i (4'd10),
-      .tag_i  (s1_tag),
-      .valid_o(isq_valid),
-      .y_o    (isq_y),
-      .k_o    (isq_k),
-      .tag_o  (isq_tag)
+  vol_chol_issue #(
+      .SlotW(SlotW)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (issue),
+      .slot_i       (ptr_q),
+      .nt_i         (step_nt),
+      .step_i       (step_index),
+      .load_i       (step_load),
+      .gram_diag_i  (gram_src.diag),
+      .gram_off_i   (gram_src.off),
+      .back_diag_i  (work_back.diag),
+      .back_off_i   (work_back.off),
+      .reload_o     (step_reload),
+      .block_diag_o (issued_diag),
+      .block_off_o  (issued_off),
+      .pivot_valid_o(s1_valid),
+      .pivot_slot_o (s1_slot),
+      .pivot_t_o    (s1_t),
+      .pivot_row_o  (s1_row),
+      .pivot_o      (s1_pivot),
+      .pivot_col_o  (s1_col),
+      .pivot_load_o (s1_load)
   );
+
+  assign work_issued.diag = issued_diag;
+  assign work_issued.off  = issued_off;
 
   // ---------------------------------------------------------------------------
   // Row of the factor
   // ---------------------------------------------------------------------------
 
-  // Stage 6: split products, pivot first then the column
-  localparam int unsigned NumVal = 1 + 2 * NumCol;
-
-  typedef struct packed {
-    logic [SlotW-1:0] slot;
-    logic [LayerW-1:0] t;
-    logic [LayerW-1:0] row;
-    logic signed [MatW-1:0] d;
-  } row_tag_t;
-
-  logic s7_valid_q;
-  row_tag_t s7_tag_q;
-  logic [IsqW-1:0] s7_im_q;
-  logic signed [IsqExpW-1:0] s7_ie_q;
-  logic [NumVal-1:0][2*HalfW-1:0] s7_lo_q;
-  logic signed [NumVal-1:0][MatW:0] s7_hi_q;
-  logic signed [NumVal-1:0][MatW-1:0] s6_val;
-
-  always_comb begin
-    s6_val[0] = isq_tag.d;
-    for (int col = 0; col < NumCol; col++) begin
-      s6_val[1+2*col] = isq_tag.col[col][0];
-      s6_val[2+2*col] = isq_tag.col[col][1];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s7_valid_q <= 1'b0;
-    end else begin
-      s7_valid_q <= isq_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (isq_valid) begin
-      s7_tag_q.slot <= isq_tag.slot;
-      s7_tag_q.t <= isq_tag.t;
-      s7_tag_q.row <= isq_tag.row;
-      s7_tag_q.d <= isq_tag.d;
-      s7_im_q <= isq_y;
-      s7_ie_q <= isq_k;
-      for (int index = 0; index < NumVal; index++) begin
-        s7_lo_q[index] <= s6_val[index][HalfW-1:0] * isq_y;
-        s7_hi_q[index] <= $signed(s6_val[index][MatW-1:HalfW]) * $signed({1'b0, isq_y});
-      end
-    end
-  end
-
-  // Stage 7: join the halves
-  logic s8_valid_q;
-  row_tag_t s8_tag_q;
-  logic [IsqW-1:0] s8_im_q;
-  logic signed [IsqExpW-1:0] s8_ie_q;
-  logic signed [NumVal-1:0][FullW-1:0] s8_full_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s8_valid_q <= 1'b0;
-    end else begin
-      s8_valid_q <= s7_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s7_valid_q) begin
-      s8_tag_q <= s7_tag_q;
-      s8_im_q  <= s7_im_q;
-      s8_ie_q  <= s7_ie_q;
-      for (int index = 0; index < NumVal; index++) begin
-        s8_full_q[index] <= (FullW'($signed(s7_hi_q[index])) <<< HalfW) +
-            FullW'({1'b0, s7_lo_q[index]});
-      end
-    end
-  end
-
-  // Stage 8: round by 2^(16 + ie) and saturate
-  function automatic logic signed [LW-1:0] factor_round(logic signed [FullW-1:0] value,
-                                                        logic signed [IsqExpW-1:0] exponent);
-    logic signed [FullW-1:0] rounded;
-    logic [5:0] shift;
-    shift   = 6'(7'sd16 + 7'(exponent));
-    rounded = (value + (FullW'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > FullW'((1 << (LW - 1)) - 1)) begin
-      return LW'((1 << (LW - 1)) - 1);
-    end else if (rounded < -FullW'(1 << (LW - 1))) begin
-      return LW'(-(1 << (LW - 1)));
-    end
-    return LW'(rounded);
-  endfunction
-
+  logic s8_valid;
+  logic [SlotW-1:0] s8_slot;
+  logic [LayerW-1:0] s8_t;
+  logic [LayerW-1:0] s8_row;
+  logic [GW-1:0] s8_d;
   logic signed [NumVal-1:0][LW-1:0] s8_l;
+  logic [IsqW-1:0] s8_im;
+  logic signed [IsqExpW-1:0] s8_ie;
+  logic [2:0] s8_nt;
   logic s9_valid_q;
   logic [SlotW-1:0] s9_slot_q;
   logic [LayerW-1:0] s9_row_q;
   logic signed [NumCol-1:0][1:0][LW-1:0] s9_l_q;
-  logic [2:0] s8_nt;
-  logic [LayerW-1:0] s8_t;
 
-  always_comb begin
-    for (int index = 0; index < NumVal; index++) begin
-      s8_l[index] = factor_round(s8_full_q[index], s8_ie_q);
-    end
-  end
+  // Floor the pivot, take its inverse square root and scale the column by it
+  vol_chol_row #(
+      .Cfg  (Cfg),
+      .SlotW(SlotW)
+  ) u_row (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s1_valid),
+      .slot_i (s1_slot),
+      .t_i    (s1_t),
+      .row_i  (s1_row),
+      .pivot_i(s1_pivot),
+      .col_i  (s1_col),
+      .load_i (s1_load),
+      .valid_o(s8_valid),
+      .slot_o (s8_slot),
+      .t_o    (s8_t),
+      .row_o  (s8_row),
+      .d_o    (s8_d),
+      .l_o    (s8_l),
+      .im_o   (s8_im),
+      .ie_o   (s8_ie)
+  );
 
-  assign s8_nt = nt_rd[s8_tag_q.slot];
-  assign s8_t  = s8_tag_q.t;
+  assign s8_nt = nt_rd[s8_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s9_valid_q <= 1'b0;
     end else begin
-      s9_valid_q <= s8_valid_q;
+      s9_valid_q <= s8_valid;
     end
   end
 
   // Data stages from here on load every cycle and the valid travels beside
   // them, which keeps the valid off the data enables
   always_ff @(posedge clk_i) begin
-    s9_slot_q <= s8_tag_q.slot;
-    s9_row_q  <= s8_tag_q.row;
+    s9_slot_q <= s8_slot;
+    s9_row_q  <= s8_row;
     for (int col = 0; col < NumCol; col++) begin
       s9_l_q[col][0] <= s8_l[1+2*col];
       s9_l_q[col][1] <= s8_l[2+2*col];
@@ -644,12 +383,12 @@ module vol_chol_ring
   assign row_off_o   = s9_l_q;
 
   always_ff @(posedge clk_i) begin
-    row_seq_o  <= seq_rd[s8_tag_q.slot];
+    row_seq_o  <= seq_rd[s8_slot];
     row_t_o    <= s8_t;
-    row_r_o    <= s8_tag_q.row;
+    row_r_o    <= s8_row;
     row_diag_o <= s8_l[0];
-    row_im_o   <= s8_im_q;
-    row_ie_o   <= s8_ie_q;
+    row_im_o   <= s8_im;
+    row_ie_o   <= s8_ie;
   end
 
   // Keep the pivots, l_21 and the inverse pivot of depth 2 that the gain and
@@ -662,14 +401,14 @@ module vol_chol_ring
       im2_q[ptr_q] <= '0;
       ie2_q[ptr_q] <= '0;
     end
-    if (s8_valid_q) begin
-      if (s8_t < 2'd3 && s8_tag_q.row < 2'd2) begin
-        dsave_q[s8_tag_q.slot][s8_t][s8_tag_q.row[0]] <= GW'(s8_tag_q.d);
+    if (s8_valid) begin
+      if (s8_t < 2'd3 && s8_row < 2'd2) begin
+        dsave_q[s8_slot][s8_t][s8_row[0]] <= s8_d;
       end
-      if (s8_tag_q.row == 2'd1) begin
-        l21_q[s8_tag_q.slot][s8_t[0]] <= {s8_l[2], s8_l[1]};
-        im2_q[s8_tag_q.slot][s8_t[0]] <= s8_im_q;
-        ie2_q[s8_tag_q.slot][s8_t[0]] <= s8_ie_q;
+      if (s8_row == 2'd1) begin
+        l21_q[s8_slot][s8_t[0]] <= {s8_l[2], s8_l[1]};
+        im2_q[s8_slot][s8_t[0]] <= s8_im;
+        ie2_q[s8_slot][s8_t[0]] <= s8_ie;
       end
     end
   end
@@ -677,107 +416,6 @@ module vol_chol_ring
   // ---------------------------------------------------------------------------
   // Schur update of the rows above
   // ---------------------------------------------------------------------------
-
-  // Update order: (0,0) (1,1) (2,2) (1,0) (2,0) (2,1)
-  localparam int unsigned NumUpd = 6;
-  localparam logic [1:0] UpdA[NumUpd] = '{2'd0, 2'd1, 2'd2, 2'd1, 2'd2, 2'd2};
-  localparam logic [1:0] UpdB[NumUpd] = '{2'd0, 2'd1, 2'd2, 2'd0, 2'd0, 2'd1};
-
-  // Stage 9: split products of conj(l_a) l_b, [update][term][hi/lo]
-  logic s10_valid_q;
-  logic [SlotW-1:0] s10_slot_q;
-  logic [LayerW-1:0] s10_row_q;
-  logic signed [NumUpd-1:0][3:0][1:0][SchurPartW-1:0] s10_part_q;
-
-  function automatic logic signed [SchurPartW-1:0] part_lo(logic signed [LW-1:0] a,
-                                                           logic [SchurHalfW-1:0] low);
-    return SchurPartW'(a * $signed({1'b0, low}));
-  endfunction
-
-  function automatic logic signed [SchurPartW-1:0] part_hi(logic signed [LW-1:0] a,
-                                                           logic signed [LW-SchurHalfW-1:0] high);
-    return SchurPartW'(a * high);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s10_valid_q <= 1'b0;
-    end else begin
-      s10_valid_q <= s9_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s10_slot_q <= s9_slot_q;
-    s10_row_q  <= s9_row_q;
-    for (int upd = 0; upd < NumUpd; upd++) begin
-      logic signed [LW-1:0] a_re;
-      logic signed [LW-1:0] a_im;
-      logic signed [LW-1:0] b_re;
-      logic signed [LW-1:0] b_im;
-      a_re = s9_l_q[UpdA[upd]][0];
-      a_im = s9_l_q[UpdA[upd]][1];
-      b_re = s9_l_q[UpdB[upd]][0];
-      b_im = s9_l_q[UpdB[upd]][1];
-      s10_part_q[upd][0][0] <= part_lo(a_re, b_re[SchurHalfW-1:0]);
-      s10_part_q[upd][0][1] <= part_hi(a_re, b_re[LW-1:SchurHalfW]);
-      s10_part_q[upd][1][0] <= part_lo(a_im, b_im[SchurHalfW-1:0]);
-      s10_part_q[upd][1][1] <= part_hi(a_im, b_im[LW-1:SchurHalfW]);
-      s10_part_q[upd][2][0] <= part_lo(a_re, b_im[SchurHalfW-1:0]);
-      s10_part_q[upd][2][1] <= part_hi(a_re, b_im[LW-1:SchurHalfW]);
-      s10_part_q[upd][3][0] <= part_lo(a_im, b_re[SchurHalfW-1:0]);
-      s10_part_q[upd][3][1] <= part_hi(a_im, b_re[LW-1:SchurHalfW]);
-    end
-  end
-
-  // Stage 10: join, sum and round by 2^10
-  logic s11_valid_q;
-  logic [SlotW-1:0] s11_slot_q;
-  logic [LayerW-1:0] s11_row_q;
-  logic signed [NumUpd-1:0][1:0][SchurW-LFrac-1:0] s11_upd_q;
-
-  function automatic logic signed [SchurW-1:0] join_part(logic signed [SchurPartW-1:0] lo,
-                                                         logic signed [SchurPartW-1:0] hi);
-    return (SchurW'(hi) <<< SchurHalfW) + SchurW'(lo);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s11_valid_q <= 1'b0;
-    end else begin
-      s11_valid_q <= s10_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s11_slot_q <= s10_slot_q;
-    s11_row_q  <= s10_row_q;
-    for (int upd = 0; upd < NumUpd; upd++) begin
-      logic signed [SchurW-1:0] sum_re;
-      logic signed [SchurW-1:0] sum_im;
-      sum_re = join_part(s10_part_q[upd][0][0], s10_part_q[upd][0][1]) +
-          join_part(s10_part_q[upd][1][0], s10_part_q[upd][1][1]) + SchurW'(1 << (LFrac - 1));
-      sum_im = join_part(s10_part_q[upd][2][0], s10_part_q[upd][2][1]) -
-          join_part(s10_part_q[upd][3][0], s10_part_q[upd][3][1]) + SchurW'(1 << (LFrac - 1));
-      s11_upd_q[upd][0] <= (SchurW - LFrac)'(sum_re >>> LFrac);
-      s11_upd_q[upd][1] <= (SchurW - LFrac)'(sum_im >>> LFrac);
-    end
-  end
-
-  // Stage 11: subtract, saturate and write back
-  function automatic logic signed [MatW-1:0] schur_sub(logic signed [MatW-1:0] value,
-                                                       logic signed [SchurW-LFrac-1:0] update);
-    logic signed [SubW-1:0] diff;
-    logic signed [SubW-1:0] limit;
-    diff  = SubW'(value) - SubW'(update);
-    limit = (SubW'(1) <<< (GW - 1)) - 1;
-    if (diff > limit) begin
-      return MatW'(limit);
-    end else if (diff < -limit - 1) begin
-      return MatW'(-limit - 1);
-    end
-    return MatW'(diff);
-  endfunction
 
   // The block as issued waits in a RAM for the subtraction. The updated
   // block goes back to the issue through two register stages, because the
@@ -787,8 +425,12 @@ module vol_chol_ring
   block_t work_next;
   block_t wb_q;
   block_t nxt_work_q;
-  logic   wb_valid_q;
-  logic   nxt_work_valid_q;
+  logic wb_valid_q;
+  logic nxt_work_valid_q;
+  logic s11_valid;
+  logic [SlotW-1:0] s11_slot;
+  logic signed [NumCol-1:0][MatW-1:0] next_diag;
+  logic signed [NumCol-1:0][1:0][MatW-1:0] next_off;
 
   // Read the block as issued at stage 9 and hold it for the subtraction. The
   // RAM spans every value of a slot index, 16 words, which puts it into a
@@ -810,34 +452,33 @@ module vol_chol_ring
     work_head_q <= work_in_rdata;
   end
 
-  always_comb begin
-    work_next = work_head_q;
-    for (int upd = 0; upd < NumUpd; upd++) begin
-      if (UpdA[upd] < s11_row_q) begin
-        if (UpdA[upd] == UpdB[upd]) begin
-          work_next.diag[UpdA[upd]] = schur_sub(work_head_q.diag[UpdA[upd]], s11_upd_q[upd][0]);
-        end else begin
-          for (int part = 0; part < 2; part++) begin
-            work_next.off[lower_index(
-              int'(UpdA[upd]), int'(UpdB[upd])
-            )][part] = schur_sub(
-              work_head_q.off[lower_index(
-                int'(UpdA[upd]), int'(UpdB[upd])
-              )][part],
-              s11_upd_q[upd][part]
-            );
-          end
-        end
-      end
-    end
-  end
+  // Subtract the products of the new row from the rows above it
+  vol_chol_schur #(
+      .SlotW(SlotW)
+  ) u_schur (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s9_valid_q),
+      .slot_i (s9_slot_q),
+      .row_i  (s9_row_q),
+      .l_i    (s9_l_q),
+      .diag_i (work_head_q.diag),
+      .off_i  (work_head_q.off),
+      .valid_o(s11_valid),
+      .slot_o (s11_slot),
+      .diag_o (next_diag),
+      .off_o  (next_off)
+  );
+
+  assign work_next.diag = next_diag;
+  assign work_next.off  = next_off;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
       nxt_work_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= s11_valid_q;
+      wb_valid_q <= s11_valid;
       nxt_work_valid_q <= wb_valid_q;
     end
   end
@@ -863,11 +504,11 @@ module vol_chol_ring
   always_comb begin
     deep_fire = 1'b0;
     deep_lane = 1'b0;
-    if (s8_valid_q) begin
-      if (s8_nt == 3'd3 && s8_t == 2'd1 && s8_tag_q.row == 2'd1) begin
+    if (s8_valid) begin
+      if (s8_nt == 3'd3 && s8_t == 2'd1 && s8_row == 2'd1) begin
         deep_fire = 1'b1;
       end
-      if (s8_nt == 3'd4 && s8_tag_q.row == 2'd0 && (s8_t == 2'd0 || s8_t == 2'd2)) begin
+      if (s8_nt == 3'd4 && s8_row == 2'd0 && (s8_t == 2'd0 || s8_t == 2'd2)) begin
         deep_fire = 1'b1;
         deep_lane = s8_t[1];
       end
@@ -887,16 +528,16 @@ module vol_chol_ring
   // step before saved.
   always_ff @(posedge clk_i) begin
     if (deep_fire) begin
-      deep_slot_o <= s8_tag_q.slot;
+      deep_slot_o <= s8_slot;
       deep_lane_o <= deep_lane;
-      if (s8_tag_q.row == 2'd1) begin
-        deep_d1_o  <= dsave_rd[s8_tag_q.slot][0][0];
-        deep_d2_o  <= GW'(s8_tag_q.d);
+      if (s8_row == 2'd1) begin
+        deep_d1_o  <= dsave_rd[s8_slot][0][0];
+        deep_d2_o  <= s8_d;
         deep_l21_o <= {s8_l[2], s8_l[1]};
       end else begin
-        deep_d1_o  <= GW'(s8_tag_q.d);
-        deep_d2_o  <= dsave_rd[s8_tag_q.slot][s8_t][1];
-        deep_l21_o <= l21_rd[s8_tag_q.slot][0];
+        deep_d1_o  <= s8_d;
+        deep_d2_o  <= dsave_rd[s8_slot][s8_t][1];
+        deep_l21_o <= l21_rd[s8_slot][0];
       end
     end
   end
@@ -952,15 +593,15 @@ module vol_chol_ring
 
   // Row writes and write-backs never land on the slot being issued, and a
   // write-back belongs to the slot two ahead
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q && issue |-> s11_slot_q != ptr_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid && issue |-> s11_slot != ptr_q)
   else $error("vol_chol_ring: write-back collides with issue");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid_q |-> s11_slot_q == ptr_ahead)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s11_valid |-> s11_slot == ptr_ahead)
   else $error("vol_chol_ring: write-back off its slot");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid_q && load_new |-> s8_tag_q.slot != ptr_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s8_valid && load_new |-> s8_slot != ptr_q)
   else $error("vol_chol_ring: row write collides with a new context");
 
   // A step after the first of an ordering finds the write-back of its slot
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !info.reload |-> nxt_work_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !step_reload |-> nxt_work_valid_q)
   else $error("vol_chol_ring: step issued without the updated block");
 
   // The block RAM is never read at the slot being written
@@ -982,8 +623,8 @@ module vol_chol_ring
     if (!rst_ni) begin
       rows_done_q <= '0;
     end else begin
-      if (s8_valid_q) begin
-        rows_done_q[s8_tag_q.slot] <= rows_done_q[s8_tag_q.slot] + 1'b1;
+      if (s8_valid) begin
+        rows_done_q[s8_slot] <= rows_done_q[s8_slot] + 1'b1;
       end
       if (load_new) begin
         rows_done_q[ptr_q] <= '0;
@@ -1001,8 +642,8 @@ module vol_chol_ring
                    retire |-> rows_done_q[ptr_q] == nsteps_q[ptr_q])
   else $error("vol_chol_ring: retire before the last row");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s8_valid_q |-> busy_q[s8_tag_q.slot] &&
-                   rows_done_q[s8_tag_q.slot] != nsteps_q[s8_tag_q.slot])
+                   s8_valid |-> busy_q[s8_slot] &&
+                   rows_done_q[s8_slot] != nsteps_q[s8_slot])
   else $error("vol_chol_ring: dsave_q written while its estimate waits to retire");
 `endif
 

@@ -1,6 +1,6 @@
 # Cut of mutant m70 in vol_chol
 
-read_slang -D SYNTHESIS -I rtl rtl/vol_pkg.sv rtl/vol_isq.sv rtl/vol_ram_1r1w.sv rtl/vol_chol_const.sv rtl/vol_chol_ring.sv rtl/vol_chol_post.sv rtl/vol_chol.sv --top vol_chol
+read_slang -D SYNTHESIS -I rtl rtl/vol_pkg.sv rtl/vol_isq.sv rtl/vol_ram_1r1w.sv rtl/vol_chol_const.sv rtl/vol_chol_issue.sv rtl/vol_chol_row.sv rtl/vol_chol_schur.sv rtl/vol_chol_ring.sv rtl/vol_chol_post.sv rtl/vol_chol.sv --top vol_chol
 hierarchy -top vol_chol
 proc
 memory_collect

@@ -8,6 +8,9 @@ rtl/vol_gram_prep.sv
 rtl/vol_gram_mf.sv
 rtl/vol_gram.sv
 rtl/vol_chol_const.sv
+rtl/vol_chol_issue.sv
+rtl/vol_chol_row.sv
+rtl/vol_chol_schur.sv
 rtl/vol_chol_ring.sv
 rtl/vol_chol_post.sv
 rtl/vol_chol.sv
