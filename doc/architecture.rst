@@ -1326,7 +1326,7 @@ substituted ordering writes at issue under a tag of its own.
      - Words
      - Contents
      - Read
-   * - ``u_row_store``
+   * - ``u_steps.u_row_store``
      - 32
      - Off-diagonal entries ``l``
      - 20 cycles after the write, for the depth-2 estimate and the steps after it
@@ -2592,7 +2592,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 0
      - -
    * - ``vol_mf``
-     - ``u_row_store``
+     - ``u_steps.u_row_store``
      - 32 x 288
      - 1R1W, written at issue, read 20 cycles later
      - ``fakeregfile_64x64``
@@ -2613,7 +2613,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 0
      - -
    * - ``vol_mf``
-     - ``hold_fac_q``
+     - ``u_hold.hold_fac_q``
      - 2 x 2,086
      - Loaded from the factor response in five parts, read at issue
      - registers

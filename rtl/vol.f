@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/vol_pkg.sv
 rtl/vol_trellis_pkg.sv
+rtl/vol_mf_pkg.sv
 rtl/vol_rst_sync.sv
 rtl/vol_ram_sp.sv
 rtl/vol_ram_1r1w.sv
@@ -35,6 +36,8 @@ rtl/vol_mf_fifo.sv
 rtl/vol_mf_lin.sv
 rtl/vol_mf_thr.sv
 rtl/vol_mf_result.sv
+rtl/vol_mf_hold.sv
+rtl/vol_mf_steps.sv
 rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
 rtl/vol_llr_cost.sv
