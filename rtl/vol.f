@@ -8,6 +8,7 @@ rtl/vol_ram_1r1w.sv
 rtl/vol_csr.sv
 rtl/vol_mon.sv
 rtl/vol_seq_end.sv
+rtl/vol_seq_prep.sv
 rtl/vol_seq.sv
 rtl/vol_dma_fifo.sv
 rtl/vol_dma_rd_stream.sv
