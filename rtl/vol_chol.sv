@@ -29,8 +29,10 @@ module vol_chol
   // until written, so six cover one estimate per 4 cycles with margin
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned OutRange = 2 ** OutPtrW;
   localparam int unsigned RingSlots = 13;
   localparam int unsigned RingSlotW = $clog2(RingSlots);
+  localparam int unsigned RingRange = 2 ** RingSlotW;
   localparam int unsigned EntryW = RingSlotW + 1;
   localparam int unsigned Entries = 2 ** EntryW;
   localparam int unsigned RowMaxW = LW * (1 + 2 * (MaxLayers - 1)) + IsqW + IsqExpW;
@@ -286,10 +288,15 @@ module vol_chol
   deep_tag_t deff_tag;
   logic [GW-1:0] deff;
   logic [RingSlots-1:0][1:0][GW-1:0] deff_q;
+  logic [RingRange-1:0][1:0][GW-1:0] deff_rd;
   logic [RingSlots-1:0] deep_pending_q;
 
   assign deep_tag.slot = deep_slot;
   assign deep_tag.lane = deep_lane;
+
+  // Read the pivots through a view padded to the range of a slot index. Slot
+  // indices stay below RingSlots, so the zero padding is never read.
+  assign deff_rd = $bits(deff_rd)'(deff_q);
 
   always_ff @(posedge clk_i) begin
     if (deff_valid) begin
@@ -329,7 +336,7 @@ module vol_chol
       .deep_deff_o (deff),
       .in_valid_i  (ret_valid),
       .d1_i        (ret_d1),
-      .deff_i      (deff_q[ret_slot]),
+      .deff_i      (deff_rd[ret_slot]),
       .d2_i        (ret_d2),
       .l21_i       (ret_l21),
       .im2_i       (ret_im2),
@@ -407,6 +414,7 @@ module vol_chol
   logic [MaxLayers-1:0][RowMaxW-1:0] row_rdata;
   logic [MaxOrders-1:0][MaxLayers-1:0][RowMaxW-1:0] head_row_q;
   logic [2:0] out_nt_q[OutDepth];
+  logic [OutRange-1:0][2:0] out_nt_rd;
   logic [2:0] head_nt;
   logic [2:0] fill_t;
   logic [2:0] fill_t_q;
@@ -415,7 +423,7 @@ module vol_chol
   logic [LayerW-1:0] fill_cap_t_q;
   logic [2:0] fill_cnt_q;
 
-  assign head_nt = out_nt_q[out_rd_q];
+  assign head_nt = out_nt_rd[out_rd_q];
   assign fill_t  = wr_fire ? '0 : fill_t_q;
   assign fill_re = out_re && (wr_fire || fill_t_q < head_nt);
 
@@ -466,7 +474,7 @@ module vol_chol
   // Output queue
   // ---------------------------------------------------------------------------
 
-  logic [OutDepth-1:0] out_done_q;
+  logic [OutRange-1:0] out_done_q;
   logic out_half_q[OutDepth];
   logic [EstIdxW-1:0] out_est_q[OutDepth];
   logic out_last_q[OutDepth];
@@ -480,6 +488,55 @@ module vol_chol
   logic [MaxLayers-1:0] out_erase_q[OutDepth];
   logic [2:0] out_count_q[OutDepth];
   logic [PivotW-1:0] out_min_q[OutDepth];
+
+  // Read the queue through views padded to the range of a pointer. The
+  // pointers stay below OutDepth, so the zero padding is never read.
+  logic [OutRange-1:0] out_half_rd;
+  logic [OutRange-1:0][EstIdxW-1:0] out_est_rd;
+  logic [OutRange-1:0] out_last_rd;
+  logic [OutRange-1:0] out_poisoned_rd;
+  logic [OutRange-1:0][JobSeqW-1:0] out_jseq_rd;
+  logic [OutRange-1:0][1:0][KappaW-1:0] out_kappa_rd;
+  logic [OutRange-1:0][1:0][1:0][DfeW-1:0] out_dfe_rd;
+  logic [OutRange-1:0][1:0][IsqW-1:0] out_winv_m_rd;
+  logic [OutRange-1:0][1:0][IsqExpW-1:0] out_winv_e_rd;
+  logic [OutRange-1:0][MaxLayers-1:0][PivotW-1:0] out_pivot_rd;
+  logic [OutRange-1:0][MaxLayers-1:0] out_erase_rd;
+  logic [OutRange-1:0][2:0] out_count_rd;
+  logic [OutRange-1:0][PivotW-1:0] out_min_rd;
+
+  always_comb begin
+    out_nt_rd = '0;
+    out_half_rd = '0;
+    out_est_rd = '0;
+    out_last_rd = '0;
+    out_poisoned_rd = '0;
+    out_jseq_rd = '0;
+    out_kappa_rd = '0;
+    out_dfe_rd = '0;
+    out_winv_m_rd = '0;
+    out_winv_e_rd = '0;
+    out_pivot_rd = '0;
+    out_erase_rd = '0;
+    out_count_rd = '0;
+    out_min_rd = '0;
+    for (int entry = 0; entry < OutDepth; entry++) begin
+      out_nt_rd[entry] = out_nt_q[entry];
+      out_half_rd[entry] = out_half_q[entry];
+      out_est_rd[entry] = out_est_q[entry];
+      out_last_rd[entry] = out_last_q[entry];
+      out_poisoned_rd[entry] = out_poisoned_q[entry];
+      out_jseq_rd[entry] = out_jseq_q[entry];
+      out_kappa_rd[entry] = out_kappa_q[entry];
+      out_dfe_rd[entry] = out_dfe_q[entry];
+      out_winv_m_rd[entry] = out_winv_m_q[entry];
+      out_winv_e_rd[entry] = out_winv_e_q[entry];
+      out_pivot_rd[entry] = out_pivot_q[entry];
+      out_erase_rd[entry] = out_erase_q[entry];
+      out_count_rd[entry] = out_count_q[entry];
+      out_min_rd[entry] = out_min_q[entry];
+    end
+  end
 
   // Rows that an ordering computes itself, and rows it shares with the
   // ordering before it
@@ -518,6 +575,10 @@ module vol_chol
       if (post_valid) begin
         out_done_q[post_tag] <= 1'b1;
       end
+      // Hold the padding of the done flags at zero, so that synthesis removes it
+      for (int entry = OutDepth; entry < OutRange; entry++) begin
+        out_done_q[entry] <= 1'b0;
+      end
       out_alloc_q <= out_alloc_q + (OutPtrW + 1)'(ret_valid) - (OutPtrW + 1)'(wr_fire);
     end
   end
@@ -548,9 +609,9 @@ module vol_chol
   assign wr_valid_o = out_done_q[out_rd_q] && (fill_cnt_q == head_nt);
 
   always_comb begin
-    wr_o.half = out_half_q[out_rd_q];
-    wr_o.est = out_est_q[out_rd_q];
-    wr_o.last = out_last_q[out_rd_q];
+    wr_o.half = out_half_rd[out_rd_q];
+    wr_o.est = out_est_rd[out_rd_q];
+    wr_o.last = out_last_rd[out_rd_q];
     wr_o.entry.hs = head_hs;
     wr_o.entry.fac = '0;
     for (int t = 0; t < MaxOrders; t++) begin
@@ -574,14 +635,14 @@ module vol_chol
       end
     end
     for (int t = 0; t < 2; t++) begin
-      wr_o.entry.fac[t].kappa  = out_kappa_q[out_rd_q][t];
-      wr_o.entry.fac[t].dfe    = out_dfe_q[out_rd_q][t];
-      wr_o.entry.fac[t].winv_m = out_winv_m_q[out_rd_q][t];
-      wr_o.entry.fac[t].winv_e = out_winv_e_q[out_rd_q][t];
+      wr_o.entry.fac[t].kappa  = out_kappa_rd[out_rd_q][t];
+      wr_o.entry.fac[t].dfe    = out_dfe_rd[out_rd_q][t];
+      wr_o.entry.fac[t].winv_m = out_winv_m_rd[out_rd_q][t];
+      wr_o.entry.fac[t].winv_e = out_winv_e_rd[out_rd_q][t];
     end
-    wr_o.entry.pivot = out_pivot_q[out_rd_q];
-    wr_o.entry.erase = out_erase_q[out_rd_q];
-    wr_o.entry.poisoned = out_poisoned_q[out_rd_q];
+    wr_o.entry.pivot = out_pivot_rd[out_rd_q];
+    wr_o.entry.erase = out_erase_rd[out_rd_q];
+    wr_o.entry.poisoned = out_poisoned_rd[out_rd_q];
   end
 
   // Report the pivots of every written estimate
@@ -595,9 +656,9 @@ module vol_chol
 
   always_ff @(posedge clk_i) begin
     if (wr_fire) begin
-      floor_jseq_o  <= out_jseq_q[out_rd_q];
-      floor_count_o <= out_count_q[out_rd_q];
-      pivot_min_o   <= out_min_q[out_rd_q];
+      floor_jseq_o  <= out_jseq_rd[out_rd_q];
+      floor_count_o <= out_count_rd[out_rd_q];
+      pivot_min_o   <= out_min_rd[out_rd_q];
     end
   end
 
