@@ -33,6 +33,7 @@ module vol_mf_result
 
   localparam int unsigned Rows = Slots * MaxOrders;
   localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned SlotRange = 2 ** SlotW;
 
   typedef struct packed {
     logic [MaxLayers-1:0][1:0][ShatW-1:0] xlin;
@@ -49,6 +50,8 @@ module vol_mf_result
 
   logic [Slots-1:0][OrderW-1:0] last_order_q;
   logic [Slots-1:0] linear_q;
+  logic [SlotRange-1:0][OrderW-1:0] last_order_rd;
+  logic [SlotRange-1:0] linear_rd;
   logic [CountW-1:0] done_q;
   logic done;
   logic start;
@@ -70,6 +73,11 @@ module vol_mf_result
       linear_q[join_slot_i] <= join_linear_i;
     end
   end
+
+  // Read the flags through views padded to the range of a slot index. Slot
+  // indices stay below Slots, so the zero padding is never read.
+  assign last_order_rd = $bits(last_order_rd)'(last_order_q);
+  assign linear_rd = $bits(linear_rd)'(linear_q);
 
   // ---------------------------------------------------------------------------
   // Stores
@@ -149,7 +157,7 @@ module vol_mf_result
   assign start = (done_q != '0) && !filling_q && (!head_valid_q || pop_i);
   assign read_en = start || (filling_q && more_q);
   assign read_order = start ? '0 : read_order_q;
-  assign read_final = start ? (last_order_q[read_slot_q] == '0) : (read_order_q == seq_last_q);
+  assign read_final = start ? (last_order_rd[read_slot_q] == '0) : (read_order_q == seq_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,9 +195,9 @@ module vol_mf_result
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      seq_last_q <= last_order_q[read_slot_q];
-      head_last_q <= last_order_q[read_slot_q];
-      head_linear_q <= linear_q[read_slot_q];
+      seq_last_q <= last_order_rd[read_slot_q];
+      head_last_q <= last_order_rd[read_slot_q];
+      head_linear_q <= linear_rd[read_slot_q];
     end
   end
 
