@@ -1,12 +1,14 @@
 +incdir+rtl
 rtl/vol_pkg.sv
 rtl/vol_trellis_pkg.sv
+rtl/vol_mf_pkg.sv
 rtl/vol_rst_sync.sv
 rtl/vol_ram_sp.sv
 rtl/vol_ram_1r1w.sv
 rtl/vol_csr.sv
 rtl/vol_mon.sv
 rtl/vol_seq_end.sv
+rtl/vol_seq_prep.sv
 rtl/vol_seq.sv
 rtl/vol_dma_fifo.sv
 rtl/vol_dma_rd_stream.sv
@@ -24,6 +26,9 @@ rtl/vol_gram_mf.sv
 rtl/vol_gram.sv
 rtl/vol_isq.sv
 rtl/vol_chol_const.sv
+rtl/vol_chol_issue.sv
+rtl/vol_chol_row.sv
+rtl/vol_chol_schur.sv
 rtl/vol_chol_ring.sv
 rtl/vol_chol_post.sv
 rtl/vol_chol.sv
@@ -32,6 +37,8 @@ rtl/vol_mf_fifo.sv
 rtl/vol_mf_lin.sv
 rtl/vol_mf_thr.sv
 rtl/vol_mf_result.sv
+rtl/vol_mf_hold.sv
+rtl/vol_mf_steps.sv
 rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
 rtl/vol_llr_cost.sv
