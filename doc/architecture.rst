@@ -1971,31 +1971,31 @@ cycles after its select result (``TrMacLatency``).
      - Access
      - Kind
    * - ``u_set_ram``
-     - ``vol_trellis_drive``
+     - ``vol_trellis_drive_store``
      - 128 x 1,264
      - One write per stored set, one read per step past depth 1 at its
        first pass
      - register file macros with one read and one write port
    * - ``u_part2_ram``
-     - ``vol_trellis_drive``
+     - ``vol_trellis_drive_store``
      - 32 x 928
      - Single port: one write per set of a split step (one buffer), one read
        per step that takes part 2, reads at least three cycles apart
      - single-port SRAM macros
    * - ``u_target_ram``
-     - ``vol_trellis_drive``
+     - ``vol_trellis_drive_store``
      - 128 x 112
      - One write per step pair in the cycles after the start, one read per
        step at its first pass
      - register file macros with one read and one write port
    * - ``u_cost_ram``
-     - ``vol_trellis_drive``
+     - ``vol_trellis_drive_store``
      - 64 x 640
      - One write per table line of a layer, one read per step at its first
        pass
      - register file macros with one read and one write port
    * - ``u_head_ram``
-     - ``vol_trellis_drive``
+     - ``vol_trellis_drive_store``
      - 128 x 48
      - One write per table line, one read per step at its first pass
      - register file macros with one read and one write port
@@ -2674,7 +2674,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 0
      - -
    * - ``vol_trellis``
-     - ``u_drive.u_set_ram``
+     - ``u_drive.u_store.u_set_ram``
      - 128 x 1,264
      - 1R1W, written per stored set (present flags, metrics, part 0), read
        at each step start past depth 1
@@ -2682,7 +2682,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 20
      - 128 of 128
    * - ``vol_trellis``
-     - ``u_drive.u_part2_ram``
+     - ``u_drive.u_store.u_part2_ram``
      - 32 x 928
      - Single port, part 2 of the sets of split steps: written in the cycle
        a set arrives or, past a read, in the next one (one buffer), read at
@@ -2691,7 +2691,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 4
      - 32 of 64
    * - ``vol_trellis``
-     - ``u_drive.u_target_ram``
+     - ``u_drive.u_store.u_target_ram``
      - 128 x 112
      - 1R1W, the targets of a step pair, one pair written per cycle after
        RE start, read at a step's first pass
@@ -2699,14 +2699,14 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 2
      - 96 of 128
    * - ``vol_trellis``
-     - ``u_drive.u_head_ram``
+     - ``u_drive.u_store.u_head_ram``
      - 128 x 48
      - 1R1W, written per table line, read at a step's first pass
      - ``fakeregfile_128x64``
      - 1
      - 96 of 128
    * - ``vol_trellis``
-     - ``u_drive.u_cost_ram``
+     - ``u_drive.u_store.u_cost_ram``
      - 64 x 640
      - 1R1W, written per table line, read at a first pass
      - ``fakeregfile_64x64``

@@ -45,6 +45,8 @@ rtl/vol_trellis_sel_merge.sv
 rtl/vol_trellis_select.sv
 rtl/vol_trellis_last.sv
 rtl/vol_trellis_mac.sv
+rtl/vol_trellis_drive_store.sv
+rtl/vol_trellis_drive_pass.sv
 rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv
 rtl/vol_trellis.sv

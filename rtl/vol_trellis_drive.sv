@@ -41,31 +41,9 @@ module vol_trellis_drive
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LanesLog2 = $clog2(Lanes);
-  localparam int unsigned IndexW = TrPassW + LanesLog2;
   localparam int unsigned CountW = $clog2(TrContexts + 1);
   localparam int unsigned Flight = (LaneReInFlight < TrContexts) ? LaneReInFlight : TrContexts;
-  localparam int unsigned PairAddrW = TrCtxW + TrPairW;
-  localparam int unsigned CostAddrW = TrCtxW + LayerW;
-  localparam int unsigned SetAddrW = TrCtxW + TrSetW;
-  localparam int unsigned CostW = 2 * MaxLevels * MetricW;
-  localparam int unsigned HeadW = 2 * LW;
-  localparam int unsigned Pairs = TrSteps / 2;
-  localparam int unsigned PairCountW = $clog2(Pairs + 1);
-  localparam int unsigned Part2AddrW = TrCtxW + 1;
-  localparam int unsigned WideW = ProdW;
-  localparam int unsigned GroupLanes = (Lanes < 16) ? Lanes : 16;
-  localparam int unsigned Groups = Lanes / GroupLanes;
-  localparam int unsigned LoadCopies = 4;
-
-  typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_t;
-  typedef logic [MaxOrders-1:0][MaxLayers-1:0][1:0][CW-1:0] target_t;
-
-  // Step targets by pair
-  typedef logic [1:0][1:0][CW-1:0] pair_target_t;
-  typedef pair_target_t [Pairs-1:0] re_target_t;
-
-  // Part 2 of a set
-  typedef logic [TrSlots-1:0][1:0][ProdW-1:0] set_part2_t;
+  localparam int unsigned PairCountW = $clog2(TrSteps / 2 + 1);
 
   // Job fields of a started RE, for its search shape
   typedef struct packed {
@@ -102,40 +80,18 @@ module vol_trellis_drive
     logic [TrPassW-1:0] pass_last;
   } cand_t;
 
-  // Pass through the drive stages
+  // Pass of the step under way, as the pass stages take it
   typedef struct packed {
     logic first;
     logic last;
     logic [TrPassW-1:0] pass;
     vol_tr_step_t info;
     vol_tr_meta_t meta;
-    depth_shape_t shape;
+    logic [2:0] slots_log2;
+    logic [4:0] pd;
     logic purge_en;
     logic [MetricW-1:0] threshold;
   } token_t;
-
-  // Slot of the step under way, as the lanes take it
-  typedef struct packed {
-    logic present;
-    logic [MetricW-1:0] metric;
-    logic [1:0][ProdW-1:0] part;
-  } slot_t;
-
-  // Lane position of the pass under way
-  typedef struct packed {
-    logic in_range;
-    logic [3:0] slot;
-    logic [1:0][LevelW-1:0] level;
-  } lane_pos_t;
-
-  // Placement of a pass on the lanes
-  typedef struct packed {
-    logic [TrPassW-1:0] pass;
-    logic last;
-    vol_mod_e modulation;
-    logic [2:0] ulog2;
-    logic [2:0] slots_log2;
-  } place_t;
 
   // ---------------------------------------------------------------------------
   // Shape helpers
@@ -185,55 +141,11 @@ module vol_trellis_drive
     return info;
   endfunction
 
-  // Pick the step targets of an RE
-  function automatic re_target_t step_targets(target_t c, logic [2:0] nt);
-    re_target_t targets;
-    targets = '0;
-    for (int s = 0; s < TrSteps; s++) begin
-      if (step_info(nt, TrStepW'(s)).exists) begin
-        targets[s/2][s%2] = c[step_info(nt, TrStepW'(s)).order][step_info(nt, TrStepW'(s)).depth];
-      end
-    end
-    return targets;
-  endfunction
-
-  // Count the step pairs of an RE
-  function automatic logic [PairCountW-1:0] pair_count(logic [2:0] nt);
-    return PairCountW'((32'(step_count(nt)) + 1) >> 1);
-  endfunction
-
   // Final passes of one ordering
   function automatic logic [2:0] out_passes(vol_mod_e modulation);
     int shift;
     shift = 4 + int'(modulation) + 1 - LanesLog2;
     return (shift > 0) ? 3'(1 << shift) : 3'd1;
-  endfunction
-
-  // Lane position of an extended path
-  function automatic lane_pos_t lane_position(logic [IndexW-1:0] index, logic last,
-                                              vol_mod_e modulation, logic [2:0] ulog2,
-                                              logic [2:0] slots_log2);
-    lane_pos_t pos;
-    logic [3:0] points_log2;
-    logic [3:0] sub_log2;
-    logic [3:0] levels_log2;
-    logic [IndexW-1:0] state;
-    logic [LabelW-1:0] label;
-    points_log2 = mod_log2(modulation);
-    sub_log2 = points_log2 - 4'(ulog2);
-    levels_log2 = points_log2 >> 1;
-    pos.in_range = (index >> (slots_log2 + points_log2)) == '0;
-    if (last) begin
-      pos.slot = 4'(index >> points_log2);
-      pos.level[0] = LevelW'(index >> levels_log2) & LevelW'((1 << levels_log2) - 1);
-      pos.level[1] = LevelW'(index) & LevelW'((1 << levels_log2) - 1);
-    end else begin
-      pos.slot = 4'(index >> sub_log2) & 4'((1 << slots_log2) - 1);
-      state = index >> (sub_log2 + 4'(slots_log2));
-      label = LabelW'((state << sub_log2) | (index & IndexW'((1 << sub_log2) - 1)));
-      pos.level = label_levels(label, modulation);
-    end
-    return pos;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -255,7 +167,7 @@ module vol_trellis_drive
 
   logic start;
   logic [2:0] re_nt;
-  logic [PairCountW-1:0] tw_count_q;
+  logic [PairCountW-1:0] target_pairs;
   logic shape_q;
   logic [TrCtxW-1:0] shape_ctx_q;
   job_t shape_job_q;
@@ -267,7 +179,7 @@ module vol_trellis_drive
   // by the table lines that went ahead of it. It waits while more than the last target
   // pair of the RE before is left to write.
   assign start = re_valid_i && llr_credit_i && (32'(count_q) < Flight) &&
-      tw_count_q <= PairCountW'(1);
+      target_pairs <= PairCountW'(1);
   assign re_ready_o = start;
   assign idle_o = (count_q == '0);
 
@@ -321,9 +233,8 @@ module vol_trellis_drive
   logic next_last_end;
   vol_mod_e next_modulation;
   logic [2:0] space_next;
-  logic read_part2_q;
-  logic set_splits;
-  logic part2_wait_q;
+  logic part2_wait;
+  logic part2_read;
   logic part2_busy;
   logic [TrSteps-1:0] cand_part2;
 
@@ -351,7 +262,7 @@ module vol_trellis_drive
   // take of a part 2 reader is stood for by its registered terms, which cover it, to keep
   // the take off this path.
   assign cand_part2 = step_part2(cand_q.nt);
-  assign part2_busy = part2_wait_q || read_part2_q ||
+  assign part2_busy = part2_wait || part2_read ||
       (cand_valid_q && (!a_valid_q || a_q.last) && cand_part2[cand_q.step]);
 
   always_comb begin
@@ -428,7 +339,8 @@ module vol_trellis_drive
     cand_token.meta.nt = info.nt;
     cand_token.meta.modulation = info.modulation;
     cand_token.meta.ulog2 = info.ulog2;
-    cand_token.shape = info.shape[cand_token.info.depth];
+    cand_token.slots_log2 = info.shape[cand_token.info.depth].slots_log2;
+    cand_token.pd = info.shape[cand_token.info.depth].pd;
     cand_token.purge_en = info.purge_en;
     order = cand_token.info.order;
     first_thr = ctx_thr_q[cand_q.ctx][order];
@@ -536,372 +448,67 @@ module vol_trellis_drive
   assign llr_ctx_o = ctx_llr_q;
 
   // ---------------------------------------------------------------------------
-  // Memories of the contexts
+  // Stores and pass stages
   // ---------------------------------------------------------------------------
 
-  logic read_first_q;
-  logic read_set_q;
-  logic [1:0][LW-1:0] head_rdata;
-  pair_target_t target_rdata;
-  cost_t cost_rdata;
-  slot_t [TrSlots-1:0] set_rdata;
-  set_part2_t part2_rdata;
+  logic [1:0][LW-1:0] head_word;
+  logic [1:0][1:0][CW-1:0] target_word;
+  logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_word;
+  vol_tr_lane_set_t set_word;
 
-  // Register the read enables, which fan out to every macro of the memories
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_first_q <= 1'b0;
-      read_set_q   <= 1'b0;
-      read_part2_q <= 1'b0;
-    end else begin
-      read_first_q <= take;
-      read_set_q   <= take && cand_token.info.depth != 2'd0;
-      read_part2_q <= take && cand_token.info.depth != 2'd0 && cand_token.info.part_src;
-    end
-  end
-
-  // Write the step targets one pair a cycle
-  // Pair 0 is written in the cycle after the start, before the first read can come. The
-  // other pairs hold steps below depth 0, which wait for a stored set.
-  logic [TrCtxW-1:0] tw_ctx_q;
-  logic [TrPairW-1:0] tw_pair_q;
-  re_target_t tw_hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tw_count_q <= '0;
-    end else if (start) begin
-      tw_count_q <= pair_count(re_nt);
-    end else if (tw_count_q != '0) begin
-      tw_count_q <= tw_count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      tw_ctx_q  <= head_q;
-      tw_pair_q <= '0;
-      tw_hold_q <= step_targets(re_i.c, re_nt);
-    end else if (tw_count_q != '0) begin
-      tw_pair_q <= tw_pair_q + 1'b1;
-      tw_hold_q <= re_target_t'(tw_hold_q >> $bits(pair_target_t));
-    end
-  end
-
-  // Step pivots by pair, written by the table lines
-  vol_ram_1r1w #(
-      .Width(HeadW),
-      .Depth(TrContexts << TrPairW)
-  ) u_head_ram (
-      .clk_i  (clk_i),
-      .we_i   (tab_valid_i),
-      .waddr_i(PairAddrW'({TrCtxW'(tab_i.slot), TrPairW'(tab_i.index)})),
-      .wdata_i(tab_i.diag),
-      .re_i   (read_first_q),
-      .raddr_i(PairAddrW'({a_q.meta.ctx, a_q.meta.step[TrStepW-1:1]})),
-      .rdata_o(head_rdata)
+  vol_trellis_drive_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start),
+      .start_ctx_i   (head_q),
+      .start_nt_i    (re_nt),
+      .start_c_i     (re_i.c),
+      .target_pairs_o(target_pairs),
+      .tab_valid_i   (tab_valid_i),
+      .tab_i         (tab_i),
+      .set_valid_i   (set_valid_i),
+      .set_meta_i    (set_meta_i),
+      .set_i         (set_i),
+      .issue_i       (take),
+      .issue_info_i  (cand_token.info),
+      .read_meta_i   (a_q.meta),
+      .read_info_i   (a_q.info),
+      .part2_wait_o  (part2_wait),
+      .part2_read_o  (part2_read),
+      .head_o        (head_word),
+      .target_o      (target_word),
+      .cost_o        (cost_word),
+      .set_o         (set_word)
   );
 
-  // Step targets by pair
-  vol_ram_1r1w #(
-      .Width($bits(pair_target_t)),
-      .Depth(TrContexts << TrPairW)
-  ) u_target_ram (
-      .clk_i  (clk_i),
-      .we_i   (tw_count_q != '0),
-      .waddr_i(PairAddrW'({tw_ctx_q, tw_pair_q})),
-      .wdata_i(tw_hold_q[0]),
-      .re_i   (read_first_q),
-      .raddr_i(PairAddrW'({a_q.meta.ctx, a_q.meta.step[TrStepW-1:1]})),
-      .rdata_o(target_rdata)
+  vol_trellis_drive_pass #(
+      .Cfg(Cfg)
+  ) u_pass (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .step_valid_i     (a_valid_q),
+      .step_first_i     (a_q.first),
+      .step_last_i      (a_q.last),
+      .step_pass_i      (a_q.pass),
+      .step_info_i      (a_q.info),
+      .step_meta_i      (a_q.meta),
+      .step_slots_log2_i(a_q.slots_log2),
+      .step_pd_i        (a_q.pd),
+      .step_purge_en_i  (a_q.purge_en),
+      .step_threshold_i (a_q.threshold),
+      .head_i           (head_word),
+      .target_i         (target_word),
+      .cost_i           (cost_word),
+      .set_i            (set_word),
+      .pass_valid_o     (pass_valid_o),
+      .pass_o           (pass_o),
+      .lane_o           (lane_o),
+      .absent_o         (absent_o),
+      .last_depth_o     (last_depth_o),
+      .sel_head_o       (sel_head_o),
+      .last_head_o      (last_head_o),
+      .meta_o           (meta_o)
   );
-
-  // Costs by layer, written by the table lines
-  vol_ram_1r1w #(
-      .Width(CostW),
-      .Depth(TrContexts * MaxLayers)
-  ) u_cost_ram (
-      .clk_i  (clk_i),
-      .we_i   (tab_valid_i && tab_i.cost_valid),
-      .waddr_i(CostAddrW'({TrCtxW'(tab_i.slot), tab_i.index[LayerW-1:0]})),
-      .wdata_i(tab_i.cost),
-      .re_i   (read_first_q),
-      .raddr_i(CostAddrW'({a_q.meta.ctx, a_q.info.layer})),
-      .rdata_o(cost_rdata)
-  );
-
-  // Survivor sets without part 2
-  slot_t [TrSlots-1:0] set_wdata;
-  set_part2_t part2_wdata;
-
-  always_comb begin
-    for (int k = 0; k < TrSlots; k++) begin
-      set_wdata[k].present = set_i[k].present;
-      set_wdata[k].metric = set_i[k].metric;
-      set_wdata[k].part = set_i[k].part[0];
-      part2_wdata[k] = set_i[k].part[1];
-    end
-  end
-
-  vol_ram_1r1w #(
-      .Width($bits(set_wdata)),
-      .Depth(TrContexts * TrSets)
-  ) u_set_ram (
-      .clk_i  (clk_i),
-      .we_i   (set_valid_i),
-      .waddr_i(SetAddrW'({set_meta_i.ctx, set_meta_i.step[TrSetW-1:0]})),
-      .wdata_i(set_wdata),
-      .re_i   (read_set_q),
-      .raddr_i(SetAddrW'({a_q.meta.ctx, a_q.info.parent[TrSetW-1:0]})),
-      .rdata_o(set_rdata)
-  );
-
-  // Part 2 of the sets of split steps
-  // The single port reads for a step that takes part 2 and otherwise writes a waiting or
-  // an arriving set. Such a step is chosen only after two cycles without a part 2 read
-  // and with no set waiting, so a set that waits behind a read is written in the next
-  // cycle, and one buffer loaded in every cycle is enough.
-  logic [Part2AddrW-1:0] part2_wait_addr_q;
-  set_part2_t part2_wait_data_q;
-  logic part2_we;
-  logic [Part2AddrW-1:0] part2_addr;
-  // Keep one pick per half of the slots to halve the fan-out of the select
-  (* keep *) logic [1:0] part2_pick_q;
-  set_part2_t part2_write;
-
-  assign set_splits = set_valid_i && step_splits(set_meta_i.nt, set_meta_i.step);
-  assign part2_we = !read_part2_q && (part2_wait_q || set_splits);
-  assign part2_addr = read_part2_q ? {a_q.meta.ctx, a_q.info.parent[0]} :
-      part2_wait_q ? part2_wait_addr_q : {set_meta_i.ctx, set_meta_i.step[0]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part2_wait_q <= 1'b0;
-      part2_pick_q <= '0;
-    end else begin
-      part2_wait_q <= set_splits && (read_part2_q || part2_wait_q);
-      part2_pick_q <= {2{set_splits && (read_part2_q || part2_wait_q)}};
-    end
-  end
-
-  // Pick the write data with a copy of the wait flag for each half of the slots
-  always_comb begin
-    for (int k = 0; k < TrSlots; k++) begin
-      part2_write[k] = part2_pick_q[k/(TrSlots/2)] ? part2_wait_data_q[k] : part2_wdata[k];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    part2_wait_addr_q <= {set_meta_i.ctx, set_meta_i.step[0]};
-    part2_wait_data_q <= part2_wdata;
-  end
-
-  vol_ram_sp #(
-      .Width($bits(set_part2_t)),
-      .Depth(TrContexts * 2)
-  ) u_part2_ram (
-      .clk_i  (clk_i),
-      .req_i  (read_part2_q || part2_we),
-      .we_i   (part2_we),
-      .addr_i (part2_addr),
-      .wdata_i(part2_write),
-      .rdata_o(part2_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Stage B: take the step's memory words
-  // ---------------------------------------------------------------------------
-
-  logic b_valid_q;
-  token_t b_q;
-  logic [1:0][LW-1:0] head_buf_q;
-  pair_target_t target_buf_q;
-  logic target_pick_q;
-  cost_t cost_buf_q;
-  slot_t [TrSlots-1:0] set_buf_q;
-  set_part2_t part2_buf_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else begin
-      b_valid_q <= a_valid_q;
-    end
-  end
-
-  // Take the words every cycle, because stage C reads them only in the cycle after a first pass
-  always_ff @(posedge clk_i) begin
-    b_q           <= a_q;
-    head_buf_q    <= head_rdata;
-    target_buf_q  <= target_rdata;
-    target_pick_q <= b_q.meta.step[0];
-    cost_buf_q    <= cost_rdata;
-    set_buf_q     <= set_rdata;
-    part2_buf_q   <= part2_rdata;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage C: level table, slots and lane positions
-  // ---------------------------------------------------------------------------
-
-  logic c_valid_q;
-  token_t c_q;
-  (* keep *) logic [LoadCopies-1:0] load_q;
-  (* keep *) place_t [Groups-1:0] place_q;
-  logic [MaxLevels-1:0][ProdW-1:0] ltab_q;
-  logic [1:0][CW-1:0] target_q;
-  cost_t cost_q;
-  slot_t [TrSlots-1:0] slot_q;
-  lane_pos_t [Lanes-1:0] pos_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-      load_q    <= '0;
-    end else begin
-      c_valid_q <= b_valid_q;
-      load_q    <= {LoadCopies{b_valid_q && b_q.first}};
-    end
-  end
-
-  // Copy the pass placement for each lane group
-  // The copies keep every placement bit under a few hundred pins. The attribute stops
-  // synthesis from joining them again.
-  always_ff @(posedge clk_i) begin
-    c_q <= b_q;
-    for (int group = 0; group < Groups; group++) begin
-      place_q[group] <= '{
-          pass: b_q.pass,
-          last: b_q.info.last,
-          modulation: b_q.meta.modulation,
-          ulog2: b_q.meta.ulog2,
-          slots_log2: b_q.shape.slots_log2
-      };
-    end
-  end
-
-  // Multiply the diagonal entry by every amplitude
-  always_ff @(posedge clk_i) begin
-    logic signed [WideW-1:0] product;
-    if (load_q[0]) begin
-      for (int j = 0; j < MaxLevels; j++) begin
-        product = $signed(head_buf_q[c_q.meta.step[0]]) *
-            level_amp(LevelW'(j), c_q.meta.modulation);
-        ltab_q[j] <= (5'(j) < levels_per_axis(c_q.meta.modulation)) ? ProdW'(product) : '0;
-      end
-      target_q <= target_buf_q[target_pick_q];
-    end
-    if (load_q[1]) begin
-      cost_q <= cost_buf_q;
-    end
-  end
-
-  // Pick the slots' lane parts, half of the slots on each load copy
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < TrSlots; k++) begin
-      if (load_q[2+k/(TrSlots/2)]) begin
-        if (c_q.info.depth == 2'd0) begin
-          slot_q[k].present <= k == 0;
-          slot_q[k].metric  <= '0;
-          slot_q[k].part    <= '0;
-        end else begin
-          slot_q[k].present <= set_buf_q[k].present;
-          slot_q[k].metric  <= set_buf_q[k].metric;
-          slot_q[k].part    <= c_q.info.part_src ? part2_buf_q[k] : set_buf_q[k].part;
-        end
-      end
-    end
-  end
-
-  // Place every lane of the pass
-  always_ff @(posedge clk_i) begin
-    place_t place;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      place = place_q[lane/GroupLanes];
-      pos_q[lane] <= lane_position(
-          {
-            place.pass, LanesLog2'(lane)
-          },
-          place.last,
-          place.modulation,
-          place.ulog2,
-          place.slots_log2
-      );
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage D: lane inputs and pass headers, registered in the lanes
-  // ---------------------------------------------------------------------------
-
-  logic   d_valid_q;
-  // The pass index and step table of a pass stop here
-  // verilator lint_off UNUSEDSIGNAL
-  token_t d_q;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_valid_q <= 1'b0;
-    end else begin
-      d_valid_q <= c_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    d_q <= c_q;
-  end
-
-  // Pick every lane's slot
-  always_comb begin
-    slot_t slot;
-    logic  present;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      slot = slot_q[pos_q[lane].slot];
-      present = pos_q[lane].in_range && slot.present;
-      lane_o[lane].valid = present;
-      lane_o[lane].lev_i = pos_q[lane].level[0];
-      lane_o[lane].lev_q = pos_q[lane].level[1];
-      lane_o[lane].parent = slot.metric;
-      lane_o[lane].part = slot.part;
-      absent_o[lane] = !present;
-    end
-  end
-
-  always_comb begin
-    pass_o           = '0;
-    pass_o.slot      = 4'(d_q.meta.ctx);
-    pass_o.order     = d_q.info.order;
-    pass_o.ref_layer = d_q.info.layer;
-    pass_o.depth     = d_q.info.depth;
-    pass_o.pass      = 4'(d_q.pass);
-    pass_o.c         = target_q;
-    pass_o.ltab      = ltab_q;
-    pass_o.cost      = cost_q;
-  end
-
-  assign pass_valid_o = d_valid_q;
-  assign last_depth_o = d_q.info.last;
-  assign meta_o = d_q.meta;
-
-  always_comb begin
-    sel_head_o = '0;
-    sel_head_o.first = d_q.first;
-    sel_head_o.last = d_q.last;
-    sel_head_o.block_log2 = 4'(d_q.shape.slots_log2) + mod_log2(d_q.meta.modulation) -
-        4'(d_q.meta.ulog2);
-    sel_head_o.pd = d_q.shape.pd;
-    sel_head_o.states = 5'(1 << d_q.meta.ulog2);
-    sel_head_o.purge_en = d_q.purge_en;
-    sel_head_o.threshold = d_q.threshold;
-    last_head_o = '0;
-    last_head_o.first = d_q.first;
-    last_head_o.last = d_q.last;
-    last_head_o.modulation = d_q.meta.modulation;
-    last_head_o.states = 5'(1 << d_q.meta.ulog2);
-    last_head_o.purge_en = d_q.purge_en;
-    last_head_o.threshold = d_q.threshold;
-  end
 
 `ifndef SYNTHESIS
   // Input stream holds until taken
@@ -962,102 +569,27 @@ module vol_trellis_drive
                    ctx_valid_q[set_meta_i.ctx] && (ready_q[set_meta_i.ctx] & set_children) == '0)
   else $error("vol_trellis_drive: survivors stored twice");
 
-  // Target rows written before they are read
-  logic [TrContexts-1:0][Pairs-1:0] target_rows_q;
+  // Targets written only while their context holds root steps alone
+  logic [TrCtxW-1:0] target_ctx;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_rows_q <= '0;
-    end else begin
-      if (tw_count_q != '0) begin
-        target_rows_q[tw_ctx_q][tw_pair_q] <= 1'b1;
-      end
-      if (start) begin
-        target_rows_q[head_q] <= '0;
-      end
-    end
-  end
+  assign target_ctx = head_q - 1'b1;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_first_q |->
-                   32'(a_q.meta.step[TrStepW-1:1]) < Pairs &&
-                   target_rows_q[a_q.meta.ctx][a_q.meta.step[TrStepW-1:1]])
-  else $error("vol_trellis_drive: target row read before its write");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tw_count_q != '0 |->
-                   32'(tw_pair_q) < Pairs && ctx_valid_q[tw_ctx_q] &&
-                   !target_rows_q[tw_ctx_q][tw_pair_q] && issued_q[tw_ctx_q] ==
-                   (issued_q[tw_ctx_q] & step_roots(
-      ctx_info_q[tw_ctx_q].nt
+  assert property (@(posedge clk_i) disable iff (!rst_ni) target_pairs != '0 |->
+                   ctx_valid_q[target_ctx] && issued_q[target_ctx] ==
+                   (issued_q[target_ctx] & step_roots(
+      ctx_info_q[target_ctx].nt
   )))
-  else $error("vol_trellis_drive: target row written twice or after a step below depth 0");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> tw_count_q <= PairCountW'(1))
+  else $error("vol_trellis_drive: target row written after a step below depth 0");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> target_pairs <= PairCountW'(1))
   else $error("vol_trellis_drive: targets of an RE left unwritten");
 
-  // Part 2 port schedule
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part2_pick_q == {2{part2_wait_q}})
-  else $error("vol_trellis_drive: copy of the part 2 wait flag differs");
+  // Part 2 takes, and the last pass flag that holds them back
   assert property (@(posedge clk_i) disable iff (!rst_ni) a_valid_q |-> a_q.last == (a_q.pass ==
                    a_pass_last_q))
   else $error("vol_trellis_drive: last pass flag off its count");
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && cand_part2[cand_q.step] |->
                    part2_busy)
   else $error("vol_trellis_drive: part 2 take not held against the next read");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_part2_q |-> !part2_wait_q)
-  else $error("vol_trellis_drive: part 2 read while a set waits");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_part2_q |=> !read_part2_q ##1
-                   !read_part2_q)
-  else $error("vol_trellis_drive: part 2 reads closer than three cycles");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part2_wait_q |-> part2_we &&
-                   part2_addr == part2_wait_addr_q)
-  else $error("vol_trellis_drive: waiting set not written in the next cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_part2_q |-> read_set_q)
-  else $error("vol_trellis_drive: part 2 read without its set");
-
-  // Part 2 read after its write
-  logic [TrContexts-1:0][1:0] part2_words_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part2_words_q <= '0;
-    end else begin
-      if (part2_we) begin
-        part2_words_q[part2_addr[Part2AddrW-1:1]][part2_addr[0]] <= 1'b1;
-      end
-      if (start) begin
-        part2_words_q[head_q] <= '0;
-      end
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_part2_q |->
-                   part2_words_q[a_q.meta.ctx][a_q.info.parent[0]] &&
-                   step_splits(
-      a_q.meta.nt, a_q.info.parent
-  ))
-  else $error("vol_trellis_drive: part 2 read before its write");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part2_we |->
-                   !part2_words_q[part2_addr[Part2AddrW-1:1]][part2_addr[0]])
-  else $error("vol_trellis_drive: part 2 word written twice for one RE");
-
-  // Part 2 words of the step table
-  initial begin
-    for (int nt = 1; nt <= 4; nt++) begin
-      logic [1:0] words;
-      logic [TrSteps-1:0] readers;
-      words   = '0;
-      readers = step_part2(3'(nt));
-      for (int s = 0; s < TrSteps; s++) begin
-        if (step_splits(3'(nt), TrStepW'(s))) begin
-          assert (!words[s%2] && s < TrSets)
-          else $error("vol_trellis_drive: two sets in one part 2 word");
-          words[s%2] = 1'b1;
-        end
-        if (readers[s]) begin
-          assert (step_splits(3'(nt), step_info(3'(nt), TrStepW'(s)).parent))
-          else $error("vol_trellis_drive: part 2 read from a set that does not keep it");
-        end
-      end
-    end
-  end
 
   // Passes of a step leave on consecutive cycles
   assert property (@(posedge clk_i) disable iff (!rst_ni) a_valid_q && !a_pass_end |=> a_valid_q &&
