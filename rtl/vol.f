@@ -34,6 +34,7 @@ rtl/vol_mf_thr.sv
 rtl/vol_mf_result.sv
 rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
+rtl/vol_llr_cost_table.sv
 rtl/vol_llr_cost.sv
 rtl/vol_llr_out.sv
 rtl/vol_llr_lin.sv

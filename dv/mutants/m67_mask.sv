@@ -29,7 +29,7 @@ module m67_mask
 
 endmodule
 
-bind vol_llr_cost m67_mask u_m67_mask (
+bind vol_llr_cost_table m67_mask u_m67_mask (
     .dest_i(hold_q.way.dest),
     .nt_i(hold_q.nt),
     .index_i(line_index_q),
