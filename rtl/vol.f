@@ -15,6 +15,8 @@ rtl/vol_dma_wr.sv
 rtl/vol_dma.sv
 rtl/vol_ingest_float.sv
 rtl/vol_ingest_mul.sv
+rtl/vol_ingest_whiten_term.sv
+rtl/vol_ingest_whiten_scale.sv
 rtl/vol_ingest_whiten.sv
 rtl/vol_ingest_apply.sv
 rtl/vol_ingest.sv

@@ -37,8 +37,7 @@ module vol_ingest_whiten
   localparam int unsigned MulYW = 18;  // unsigned factor with a zero sign bit
   localparam int unsigned ScaleProdW = OpW + MulYW;
   localparam int unsigned RoundW = ScaleProdW + 4;
-  localparam int unsigned TermProdW = FacW + InvW;
-  localparam int unsigned TermW = TermProdW - WhitenFrac + 1;
+  localparam int unsigned TermW = FacW + InvW - WhitenFrac + 1;
   localparam int unsigned ShiftW = 7;
   localparam int unsigned CountW = 6;
   localparam int signed ShiftMin = -4;
@@ -285,99 +284,25 @@ module vol_ingest_whiten
   // Term lanes: acc(t) -= rnd(p * q or p * conj(q), 14)
   // ---------------------------------------------------------------------------
 
-  logic [Lanes-1:0] term_issue;
-  logic signed [Lanes-1:0][1:0][FacW-1:0] term_p;
-  logic signed [Lanes-1:0][1:0][InvW-1:0] term_q;
-  logic [Lanes-1:0] term_conj;
+  logic [Lanes-1:0] term_done;
+  logic signed [Lanes-1:0][1:0][TermW-1:0] term_sum;
 
-  // Pick the terms of column j: lanes t >= j sum L(t,k) conj(L(j,k)), lanes t < j sum L(j,k) V(k,t)
-  always_comb begin
-    term_issue = '0;
-    term_p = '0;
-    term_q = '0;
-    term_conj = '0;
-    if (phase_q == PhColumn) begin
-      for (int t = 0; t < Lanes; t++) begin
-        if (t >= int'(col_q)) begin
-          if (int'(cyc_q) < int'(col_q)) begin
-            term_issue[t] = 1'b1;
-            term_conj[t] = 1'b1;
-            term_p[t] = fac_q[t][cyc_q[1:0]];
-            for (int part = 0; part < 2; part++) begin
-              term_q[t][part] = InvW'($signed(fac_q[col_q][cyc_q[1:0]][part]));
-            end
-          end
-        end else if (int'(cyc_q) < int'(col_q) - t) begin
-          term_issue[t] = 1'b1;
-          term_p[t] = fac_q[col_q][2'(t)+cyc_q[1:0]];
-          term_q[t] = inv_q[2'(t)+cyc_q[1:0]][t];
-        end
-      end
-    end
-  end
-
-  logic [Lanes-1:0] term_valid_q;
-  logic [Lanes-1:0] term_conj_q;
-  logic signed [Lanes-1:0][1:0][FacW-1:0] term_p_q;
-  logic signed [Lanes-1:0][1:0][InvW-1:0] term_q_q;
-  logic [Lanes-1:0][2:0] term_pipe_q;
-  logic [Lanes-1:0][1:0] term_conj_pipe_q;
-  logic signed [Lanes-1:0][1:0][TermW-1:0] term_sum_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      term_valid_q <= '0;
-      term_pipe_q  <= '0;
-    end else begin
-      term_valid_q <= term_issue;
-      for (int t = 0; t < Lanes; t++) begin
-        term_pipe_q[t] <= {term_pipe_q[t][1:0], term_valid_q[t]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    term_p_q <= term_p;
-    term_q_q <= term_q;
-    term_conj_q <= term_conj;
-    for (int t = 0; t < Lanes; t++) begin
-      term_conj_pipe_q[t] <= {term_conj_pipe_q[t][0], term_conj_q[t]};
-    end
-  end
-
-  for (genvar t = 0; t < Lanes; t++) begin : g_term
-    logic signed [TermProdW-1:0] product[2][2];
-
-    // Multiply each part of p by each part of q
-    for (genvar p_part = 0; p_part < 2; p_part++) begin : g_p
-      for (genvar q_part = 0; q_part < 2; q_part++) begin : g_q
-        vol_ingest_mul #(
-            .AW(FacW),
-            .BW(InvW)
-        ) u_mul (
-            .clk_i(clk_i),
-            .a_i  (term_p_q[t][p_part]),
-            .b_i  (term_q_q[t][q_part]),
-            .p_o  (product[p_part][q_part])
-        );
-      end
-    end
-
-    // Sum each part exactly and round it once
-    always_ff @(posedge clk_i) begin
-      logic signed [TermProdW:0] real_sum;
-      logic signed [TermProdW:0] imag_sum;
-      if (term_conj_pipe_q[t][1]) begin
-        real_sum = (TermProdW + 1)'(product[0][0]) + (TermProdW + 1)'(product[1][1]);
-        imag_sum = (TermProdW + 1)'(product[1][0]) - (TermProdW + 1)'(product[0][1]);
-      end else begin
-        real_sum = (TermProdW + 1)'(product[0][0]) - (TermProdW + 1)'(product[1][1]);
-        imag_sum = (TermProdW + 1)'(product[0][1]) + (TermProdW + 1)'(product[1][0]);
-      end
-      term_sum_q[t][0] <= TermW'((real_sum + (TermProdW + 1)'(1 << (WhitenFrac - 1))) >>> WhitenFrac);
-      term_sum_q[t][1] <= TermW'((imag_sum + (TermProdW + 1)'(1 << (WhitenFrac - 1))) >>> WhitenFrac);
-    end
-  end
+  vol_ingest_whiten_term #(
+      .Lanes (Lanes),
+      .CountW(CountW),
+      .FacW  (FacW),
+      .InvW  (InvW)
+  ) u_term (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .column_i(phase_q == PhColumn),
+      .cyc_i   (cyc_q),
+      .col_i   (col_q),
+      .fac_i   (fac_q),
+      .inv_i   (inv_q),
+      .valid_o (term_done),
+      .sum_o   (term_sum)
+  );
 
   // ---------------------------------------------------------------------------
   // Scale lanes: sat(rnd(x * y, shift), width) per part
@@ -498,54 +423,27 @@ module vol_ingest_whiten
     endcase
   end
 
-  logic [Lanes-1:0] scale_valid_q;
-  op_t [Lanes-1:0] scale_x_q;
-  logic [Lanes-1:0][IsqW-1:0] scale_y_q;
-  logic [Lanes-1:0][2:0] scale_pipe_q;
-  logic signed [Lanes-1:0][2:0][ShiftW-1:0] scale_shift_q;
-  dst_t [Lanes-1:0][3:0] scale_dst_q;
-  logic signed [Lanes-1:0][1:0][RoundW-1:0] scale_round_q;
+  logic [Lanes-1:0] scale_done;
+  dst_t [Lanes-1:0] scale_done_dst;
+  logic signed [Lanes-1:0][1:0][RoundW-1:0] scale_value;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scale_valid_q <= '0;
-      scale_pipe_q  <= '0;
-    end else begin
-      scale_valid_q <= scale_issue;
-      for (int t = 0; t < Lanes; t++) begin
-        scale_pipe_q[t] <= {scale_pipe_q[t][1:0], scale_valid_q[t]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    scale_x_q <= scale_x;
-    scale_y_q <= scale_y;
-    for (int t = 0; t < Lanes; t++) begin
-      scale_shift_q[t] <= {scale_shift_q[t][1:0], scale_shift[t]};
-      scale_dst_q[t]   <= {scale_dst_q[t][2:0], scale_dst[t]};
-    end
-  end
-
-  for (genvar t = 0; t < Lanes; t++) begin : g_scale
-    for (genvar part = 0; part < 2; part++) begin : g_part
-      logic signed [ScaleProdW-1:0] product;
-
-      vol_ingest_mul #(
-          .AW(OpW),
-          .BW(MulYW)
-      ) u_mul (
-          .clk_i(clk_i),
-          .a_i  (scale_x_q[t][part]),
-          .b_i  ({1'b0, scale_y_q[t]}),
-          .p_o  (product)
-      );
-
-      always_ff @(posedge clk_i) begin
-        scale_round_q[t][part] <= round_shift(product, scale_shift_q[t][2]);
-      end
-    end
-  end
+  vol_ingest_whiten_scale #(
+      .Lanes (Lanes),
+      .OpW   (OpW),
+      .ShiftW(ShiftW),
+      .dst_t (dst_t)
+  ) u_scale (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .issue_i(scale_issue),
+      .x_i    (scale_x),
+      .y_i    (scale_y),
+      .shift_i(scale_shift),
+      .dst_i  (scale_dst),
+      .valid_o(scale_done),
+      .dst_o  (scale_done_dst),
+      .value_o(scale_value)
+  );
 
   // ---------------------------------------------------------------------------
   // Write back, sum and load
@@ -561,10 +459,10 @@ module vol_ingest_whiten
       dst_t dst;
       logic signed [RoundW-1:0] value_i;
       logic signed [RoundW-1:0] value_q;
-      dst = scale_dst_q[t][3];
-      value_i = scale_round_q[t][0];
-      value_q = scale_round_q[t][1];
-      if (scale_pipe_q[t][2]) begin
+      dst = scale_done_dst[t];
+      value_i = scale_value[t][0];
+      value_q = scale_value[t][1];
+      if (scale_done[t]) begin
         unique case (dst.kind)
           DstRm:   rm_q <= IsqW'(value_i);
           DstCd:   cd_q <= IsqW'(value_i);
@@ -652,9 +550,9 @@ module vol_ingest_whiten
         end else begin
           acc_q[t] <= '0;
         end
-      end else if (term_pipe_q[t][2]) begin
-        acc_q[t][0] <= acc_q[t][0] - AccW'($signed(term_sum_q[t][0]));
-        acc_q[t][1] <= acc_q[t][1] - AccW'($signed(term_sum_q[t][1]));
+      end else if (term_done[t]) begin
+        acc_q[t][0] <= acc_q[t][0] - AccW'($signed(term_sum[t][0]));
+        acc_q[t][1] <= acc_q[t][1] - AccW'($signed(term_sum[t][1]));
       end
     end
 
