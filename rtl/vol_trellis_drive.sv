@@ -236,7 +236,7 @@ module vol_trellis_drive
   logic part2_wait;
   logic part2_read;
   logic part2_busy;
-  logic [TrSteps-1:0] cand_part2;
+  logic [2**TrStepW-1:0] cand_part2;
 
   assign a_pass_end = a_valid_q && (a_q.pass == a_pass_last_q);
   assign choose = !a_valid_q || a_pass_end;
@@ -257,11 +257,13 @@ module vol_trellis_drive
       next_modulation
   ) - 3'd1 : (space != '0) ? space - 3'd1 : '0;
 
+  // Pad the part 2 readers to the step index range, so that no read passes their end
+  assign cand_part2 = (2 ** TrStepW)'(step_part2(cand_q.nt));
+
   // Hold back part 2 readers while the part 2 store is taken
   // The arriving sets stay out of the choice, because they come late in the cycle. The
   // take of a part 2 reader is stood for by its registered terms, which cover it, to keep
   // the take off this path.
-  assign cand_part2 = step_part2(cand_q.nt);
   assign part2_busy = part2_wait || part2_read ||
       (cand_valid_q && (!a_valid_q || a_q.last) && cand_part2[cand_q.step]);
 
