@@ -17,6 +17,8 @@ rtl/vol_dma_wr.sv
 rtl/vol_dma.sv
 rtl/vol_ingest_float.sv
 rtl/vol_ingest_mul.sv
+rtl/vol_ingest_whiten_term.sv
+rtl/vol_ingest_whiten_scale.sv
 rtl/vol_ingest_whiten.sv
 rtl/vol_ingest_apply.sv
 rtl/vol_ingest.sv
@@ -41,6 +43,7 @@ rtl/vol_mf_hold.sv
 rtl/vol_mf_steps.sv
 rtl/vol_mf.sv
 rtl/vol_llr_slice.sv
+rtl/vol_llr_cost_table.sv
 rtl/vol_llr_cost.sv
 rtl/vol_llr_out.sv
 rtl/vol_llr_lin.sv
@@ -52,6 +55,8 @@ rtl/vol_trellis_sel_merge.sv
 rtl/vol_trellis_select.sv
 rtl/vol_trellis_last.sv
 rtl/vol_trellis_mac.sv
+rtl/vol_trellis_drive_store.sv
+rtl/vol_trellis_drive_pass.sv
 rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv
 rtl/vol_trellis.sv
