@@ -63,23 +63,56 @@ proc place_column {macros x orientation} {
   }
 }
 
-# Place the columns at the edges and in pairs between them
+# Width of the signal pins of a macro, in database units
+proc pin_width {master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] eq "SIGNAL"} {
+      set box [[lindex [[lindex [$mterm getMPins] 0] getGeometry] 0] getBox]
+      return [expr {[$box xMax] - [$box xMin]}]
+    }
+  }
+  error "layout: [$master getName] has no signal pin"
+}
+
+# Move a pin edge that faces left so that no M5 track crosses the pins. On a
+# track the router drops its via onto the pin and pads the M4 end to minimum
+# area to the right, into the power straps that start 24 nm behind them. Halfway
+# between two tracks it comes in on M4 from the cells instead.
+proc clear_pin_tracks {x master} {
+  global block
+  set grid [$block findTrackGrid [[ord::get_db_tech] findLayer M5]]
+  lassign [$grid getGridPatternX 0] origin count step
+  set width [pin_width $master]
+  set edge [ord::microns_to_dbu $x]
+  set offset [expr {($edge - $origin) % $step}]
+  if {$offset > 0 && $step - $offset > $width} {
+    return $x
+  }
+  set shift [expr {($offset - ($step - $width) / 2) % $step}]
+  return [ord::dbu_to_microns [expr {$edge - $shift}]]
+}
+
+# Place the columns at the edges and in pairs between them. The columns whose
+# pins face left move left off the M5 tracks.
 proc place_columns {patterns} {
   global halo core_left core_right
   set columns [split_columns $patterns]
   set width [ord::dbu_to_microns [[[lindex $columns 0 0] getMaster] getWidth]]
   place_column [lindex $columns 0] [expr {$core_left + $halo}] MY
   if {[llength $columns] > 1} {
-    set width [ord::dbu_to_microns [[[lindex $columns end 0] getMaster] getWidth]]
-    place_column [lindex $columns end] [expr {$core_right - $width - $halo}] R0
+    set master [[lindex $columns end 0] getMaster]
+    set width [ord::dbu_to_microns [$master getWidth]]
+    set x [clear_pin_tracks [expr {$core_right - $width - $halo}] $master]
+    place_column [lindex $columns end] $x R0
   }
   set inner [lrange $columns 1 end-1]
   set slots [expr {([llength $inner] + 1) / 2}]
   for {set slot 0} {$slot < $slots} {incr slot} {
     set center [expr {$core_left + ($slot + 1) * ($core_right - $core_left) / ($slots + 1)}]
     set left [lindex $inner [expr {2 * $slot}]]
-    set width [ord::dbu_to_microns [[[lindex $left 0] getMaster] getWidth]]
-    place_column $left [expr {$center - $halo - $width}] R0
+    set master [[lindex $left 0] getMaster]
+    set width [ord::dbu_to_microns [$master getWidth]]
+    place_column $left [clear_pin_tracks [expr {$center - $halo - $width}] $master] R0
     if {2 * $slot + 1 < [llength $inner]} {
       place_column [lindex $inner [expr {2 * $slot + 1}]] [expr {$center + $halo}] MY
     }
