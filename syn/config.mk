@@ -38,11 +38,8 @@ ifeq ($(DESIGN_NAME),vol_dma)
   export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
   export PLACE_PINS_ARGS = -exclude left:*
 endif
-# The ports of vol_chol stay off the left and right edges for the same reason,
-# because a column of macros stands at each.
 ifeq ($(DESIGN_NAME),vol_chol)
   export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
-  export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
 # The lane ports of vol_sweep need a longer die edge than 40% gives
