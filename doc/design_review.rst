@@ -22,7 +22,9 @@ handshake, the lowered inverse pivot of the factor ring and the smaller stores
 of the trellis drive were reviewed the same way, from the requirements,
 ``doc/architecture.rst`` and ``doc/interface.rst``, which added R5-3 to R5-8.
 R5-1, a fault of the RTL, came from a reading of the interface against the
-AXI4 rules, and R5-2 from the factor checks. The table gives each failing
+AXI4 rules, and R5-2 from the factor checks. R6-1 to R6-5 came from the
+layouts and equivalence proofs of the units, and each fix was measured by the
+layout or proof that had failed. The table gives each failing
 case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test named as "planned" does not exist yet, and its finding is
 open until it runs.
@@ -458,3 +460,50 @@ open until it runs.
        checks at most 7 addresses of the failing job after its write error
        (``bus_error``, ``bus_error_more``, ``faults``). No test holds a
        write response, so the effect bound rests on reading.
+   * - R6-2
+     - medium
+     - ``vol_dma`` left 26 router violations on M5 along the pin edge of its
+       column of four read buffer macros. A pair of M5 power stripes crossed
+       the row ends 1.8 um in front of the pins, and its via stacks took the
+       M4 tracks that the pins escape on. The 1,040 ports on the die edge
+       behind the column brought their nets down over the macros into the
+       same strip.
+     - The read buffer macros stand on a diagonal, each in its own band of
+       the core, with every pin edge placed so that the nearest stripe pair
+       runs inside the halo in front of it. The ports keep off the die edge
+       behind the write buffer column (``syn/layout_macros.tcl``,
+       ``syn/config.mk``).
+     - ``make pnr`` and ``make pnr-equivalence`` of ``vol_dma``.
+   * - R6-3
+     - medium
+     - ``vol_chol``, clean in release 1.0, left 1,217 router violations at
+       the pin edge of its right macro column once its netlist changed. An
+       M5 track ran through every pin of that column, so the router dropped
+       its vias onto the pins and padded the M4 ends into the power straps
+       24 nm behind them. Whether a column's pins sat on a track depended on
+       the die size alone.
+     - A column whose pins face left moves left until its pins lie halfway
+       between two M5 tracks (``syn/layout_macros.tcl``). Columns already
+       clear stay in place.
+     - ``make pnr`` and ``make pnr-equivalence`` of ``vol_chol``.
+   * - R6-4
+     - low
+     - ``make pnr`` read no count of unrouted nets, so a layout whose router
+       left a net without wire and reported no violation for it would pass.
+     - The final report counts the signal nets of two or more pins that have
+       no wire (``syn/layout_corners.tcl``), and ``scripts/pnr_report.py``
+       fails on any such net or on a missing count. A net with a partial
+       wire is left to the router's own open count.
+     - ``make pnr`` of every unit.
+   * - R6-5
+     - medium
+     - The equivalence proofs of ten units took the unknown values of their
+       references as don't-care. Reads that can pass the end of an array in
+       ``vol_chol``, ``vol_chbuf``, ``vol_llr_out``, ``vol_mf_result``, the
+       trellis drive and the register arrays of the RAM wrappers let the
+       netlist return any value there.
+     - Those arrays are padded to their index range, and the register arrays
+       of the wrappers read zero words above their depth. Every proof now
+       holds the unknown values of its reference free, so it passes only
+       where none of them reaches an output or a register.
+     - ``make pnr-equivalence`` of every unit.
