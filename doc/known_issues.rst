@@ -72,21 +72,6 @@ Missed targets
 
    * - Target
      - Best figure
-   * - Router violations in ``vol_dma``
-     - 26 violations (``make pnr``), all on M5 and its vias along the pin
-       edge of the column of four read buffer macros (``fakeregfile_128x64``)
-       at the right core edge: 12 end-of-line keep-outs, 6 cut spacings, 4
-       shorts, 2 end-of-line spacings and 2 metal spacings. The router
-       reports more nets than tracks at those pins. The parasitic extraction
-       of the final report refuses a layout with shorts, so the unit has no
-       slack figures. Two layout settings were tried and not kept: columns
-       moved by less than one track, so that a track runs through the pin
-       centres, left 1,368 violations and unrouted nets, and ports kept off
-       the two column edges left 22 violations at the same pin edge. The
-       halo stays at 2 um, which the RAM wrappers count in their shape
-       choice. These are the figures of the second of two attempts at the
-       unit's layout. The routed netlist is proved equal to its RTL (``make
-       pnr-equivalence``), which compares the logic alone.
    * - Router violations in ``vol_trellis``
      - 2,220 violations after detailed routing in the first layout, at the
        shared settings of ``syn/config.mk`` (``make pnr``): 845 metal
