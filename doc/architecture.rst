@@ -2405,8 +2405,14 @@ to the lane outputs (``lane_o``), so it is measured against the input and
 output delays of the unit run. The latest path of ``vol_trellis`` with ideal clocks
 runs from the modulation in ``c_q`` of the drive through the pivot products
 into ``ltab_q``, and by the layout estimate from the step of
-``vol_trellis_mac`` into its tables (``step_q`` to ``tab_q``). In
-``vol_trellis`` the registers divide as follows.
+``vol_trellis_mac`` into its tables (``step_q`` to ``tab_q``).
+
+``vol_trellis`` has two parts, which the layout takes as blocks of their own.
+``vol_trellis_search`` holds the drive and the MAC array.
+``vol_trellis_array`` holds the lanes, the selection, the last depth, the
+final passes, the side pipeline and the copies of the lane owner. The top
+level keeps the mode flags, the routing of the table lines and the inputs that
+it passes on to the sweep. The registers divide as follows.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1
@@ -2414,29 +2420,30 @@ into ``ltab_q``, and by the layout estimate from the step of
    * - Instance
      - Registers
      - Largest groups
-   * - ``u_lanes``
+   * - ``u_array.u_lanes``
      - 45,930
      - lane inputs ``lane_q`` (22,272, the only copy), errors (7,680), base
        metrics (5,632), metrics (5,120), pass tables ``tab_q`` (4,640)
-   * - ``u_select``
+   * - ``u_array.u_select``
      - 21,109
      - merge tree data (18,704)
-   * - ``u_last``
+   * - ``u_array.u_last``
      - 16,686
      - grid (5,120) and the keys of the two fold stages (5,120 each)
-   * - ``u_mac``
+   * - ``u_search.u_mac``
      - 13,173
      - terms (3,840), product tables (3,712), parts (1,856)
-   * - ``u_drive``
+   * - ``u_search.u_drive``
      - 14,482
      - pass placement ``pos_q`` (3,123), set and part 2 buffers (1,264 and
        928), waiting part 2 set (928), target hold (672)
-   * - ``u_out``
+   * - ``u_array.u_out``
      - 24
      - pass count, header and recovery count
-   * - top level
+   * - ``u_array`` and top level
      - 1,235
      - side pipeline, copies of the lane owner and of the modulation
+       (``u_array``), mode flags (top level)
 
 Stores
 ~~~~~~
@@ -2674,7 +2681,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 0
      - -
    * - ``vol_trellis``
-     - ``u_drive.u_set_ram``
+     - ``u_search.u_drive.u_set_ram``
      - 128 x 1,264
      - 1R1W, written per stored set (present flags, metrics, part 0), read
        at each step start past depth 1
@@ -2682,7 +2689,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 20
      - 128 of 128
    * - ``vol_trellis``
-     - ``u_drive.u_part2_ram``
+     - ``u_search.u_drive.u_part2_ram``
      - 32 x 928
      - Single port, part 2 of the sets of split steps: written in the cycle
        a set arrives or, past a read, in the next one (one buffer), read at
@@ -2691,7 +2698,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 4
      - 32 of 64
    * - ``vol_trellis``
-     - ``u_drive.u_target_ram``
+     - ``u_search.u_drive.u_target_ram``
      - 128 x 112
      - 1R1W, the targets of a step pair, one pair written per cycle after
        RE start, read at a step's first pass
@@ -2699,28 +2706,28 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 2
      - 96 of 128
    * - ``vol_trellis``
-     - ``u_drive.u_head_ram``
+     - ``u_search.u_drive.u_head_ram``
      - 128 x 48
      - 1R1W, written per table line, read at a step's first pass
      - ``fakeregfile_128x64``
      - 1
      - 96 of 128
    * - ``vol_trellis``
-     - ``u_drive.u_cost_ram``
+     - ``u_search.u_drive.u_cost_ram``
      - 64 x 640
      - 1R1W, written per table line, read at a first pass
      - ``fakeregfile_64x64``
      - 10
      - 64 of 64
    * - ``vol_trellis``
-     - ``u_mac.u_fac_ram``
+     - ``u_search.u_mac.u_fac_ram``
      - 64 x 432
      - 1R1W, one write per table line of pairs 0 to 3, one read per step
      - ``fakeregfile_64x64``
      - 7
      - 64 of 64
    * - ``vol_trellis``
-     - ``u_mac.u_sym_ram``
+     - ``u_search.u_mac.u_sym_ram``
      - 64 x 256
      - 1R1W, one write per step 0 to 3 with children, one read per step
        past depth 1
@@ -2728,14 +2735,14 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 4
      - 64 of 64
    * - ``vol_trellis``
-     - ``u_last.grid_q``
+     - ``u_array.u_last.grid_q``
      - 256 x 20
      - Every pass of a last-depth step, read by the final passes
      - registers
      - 0
      - -
    * - ``vol_trellis``
-     - ``u_lanes`` lane inputs ``lane_q`` and pass tables ``tab_q``
+     - ``u_array.u_lanes`` lane inputs ``lane_q`` and pass tables ``tab_q``
      - 256 x 87 and 4 x 1,160
      - Loaded every cycle
      - registers

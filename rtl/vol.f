@@ -47,6 +47,8 @@ rtl/vol_trellis_last.sv
 rtl/vol_trellis_mac.sv
 rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv
+rtl/vol_trellis_search.sv
+rtl/vol_trellis_array.sv
 rtl/vol_trellis.sv
 rtl/vol_sweep.sv
 rtl/vol_top.sv
