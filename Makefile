@@ -112,24 +112,60 @@ PNR_PARAMETERS := Cfg=vol_pkg::VolCfgLayout
 PNR := $(BUILD)/pnr
 PNR_SYNTH := $(PNR)/synth
 
+# A unit with blocks is laid out in parts. Its blocks are laid out side by
+# side, each with its LEF abstract and timing models, and then the unit's own
+# top, synthesized with the blocks as black boxes, is laid out with the blocks
+# in place, so that the nets between them are routed too.
+PNR_BLOCKS_vol_trellis := vol_trellis_search vol_trellis_array
+PNR_JOBS ?= 2
+PNR_DESIGNS = $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit)) $(unit))
+
+# Lay out one unit as a whole
+#   $(call pnr_whole,UNIT)
+pnr_whole = echo "pnr: synthesis of $(1)"; \
+	if $(call synth_run,$(1),$(RTL_F),$(PNR_SYNTH)/$(1),$(PNR_SYNTH)/$(1)/stages,$(PNR_PARAMETERS)) && \
+		echo "pnr: layout of $(1)" && \
+		$(call pnr_run,$(1),$(PNR_SYNTH)/$(1)/$(1).v,$(PNR)) > $(PNR)/$(1).log 2>&1; \
+	then echo "pnr: $(1) routed"; else echo "pnr: $(1) failed"; status=1; fi
+
+# Lay out the blocks of one unit, then its top. The flow's netlist reader takes
+# no parameters on an instance, so they are dropped from the boxes in the
+# copy that the layout reads.
+#   $(call pnr_parts,UNIT)
+pnr_parts = echo "pnr: blocks of $(1): $(PNR_BLOCKS_$(1))"; \
+	if $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach block,$(PNR_BLOCKS_$(1)),pnr-block-$(block)); then \
+		echo "pnr: synthesis of $(1) with its blocks as boxes"; \
+		if $(call synth_boxed,$(1),$(RTL_F),$(PNR_SYNTH)/$(1),$(PNR_SYNTH)/$(1)/stages,$(PNR_PARAMETERS),$(PNR_BLOCKS_$(1))) && \
+			sed -E 's/^( *($(subst $(space),|,$(PNR_BLOCKS_$(1))))) \#\(.*\)( .*\($$)/\1\3/' \
+				$(PNR_SYNTH)/$(1)/$(1).v > $(PNR_SYNTH)/$(1)/$(1)_layout.v && \
+			echo "pnr: layout of the top of $(1)" && \
+			$(call pnr_run,$(1),$(PNR_SYNTH)/$(1)/$(1)_layout.v,$(PNR)) > $(PNR)/$(1).log 2>&1; \
+		then echo "pnr: $(1) routed"; else echo "pnr: $(1) failed"; status=1; fi; \
+	else echo "pnr: a block of $(1) failed, so its top is not laid out"; status=1; fi
+
 pnr:
 	@mkdir -p $(PNR)
-	@status=0; $(foreach unit,$(PNR_UNITS),echo "pnr: synthesis of $(unit)"; \
-		if $(call synth_run,$(unit),$(RTL_F),$(PNR_SYNTH)/$(unit),$(PNR_SYNTH)/$(unit)/stages,$(PNR_PARAMETERS)) && \
-			echo "pnr: layout of $(unit)" && \
-			$(call pnr_run,$(unit),$(PNR_SYNTH)/$(unit)/$(unit).v,$(PNR)) > $(PNR)/$(unit).log 2>&1; \
-		then echo "pnr: $(unit) routed"; else echo "pnr: $(unit) failed"; status=1; fi;) \
-	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_UNITS) && test $$status = 0
+	@status=0; $(foreach unit,$(PNR_UNITS),$(if $(PNR_BLOCKS_$(unit)),$(call pnr_parts,$(unit)),$(call pnr_whole,$(unit)));) \
+	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_DESIGNS) && test $$status = 0
+
+# One block of a partitioned unit, with its abstract
+pnr-block-%:
+	@echo "pnr: synthesis of $*"
+	@if $(call synth_run,$*,$(RTL_F),$(PNR_SYNTH)/$*,$(PNR_SYNTH)/$*/stages,$(PNR_PARAMETERS)) && \
+		echo "pnr: layout of $*" && \
+		$(call pnr_run,$*,$(PNR_SYNTH)/$*/$*.v,$(PNR),do-generate_abstract) > $(PNR)/$*.log 2>&1; \
+	then echo "pnr: $* routed"; else echo "pnr: $* failed"; exit 1; fi
 
 pnr-report:
-	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_UNITS)
+	$(PYTHON) scripts/pnr_report.py $(PNR) $(PNR_DESIGNS)
 
 # Prove each routed netlist of make pnr equal to the RTL of its unit, in the
-# same configuration
+# same configuration. The top of a partitioned unit is compared with its RTL
+# with the blocks as boxes.
 pnr-equivalence:
-	@status=0; $(foreach unit,$(PNR_UNITS),echo "pnr: equivalence of $(unit)"; \
-		$(call pnr_equivalence,$(unit),$(RTL_F),$(PNR_SYNTH)/$(unit)/stages,$(PNR)/results/asap7/$(unit)/base/6_final.v,$(abspath $(PNR))/equivalence/$(unit),$(PNR_PARAMETERS)) || \
-		{ echo "pnr: $(unit) not proved"; status=1; };) \
+	@status=0; $(foreach design,$(PNR_DESIGNS),echo "pnr: equivalence of $(design)"; \
+		$(call pnr_equivalence,$(design),$(RTL_F),$(PNR_SYNTH)/$(design)/stages,$(PNR)/results/asap7/$(design)/base/6_final.v,$(abspath $(PNR))/equivalence/$(design),$(PNR_PARAMETERS),$(PNR_BLOCKS_$(design))) || \
+		{ echo "pnr: $(design) not proved"; status=1; };) \
 	test $$status = 0
 
 # ---------------------------------------------------------------------------

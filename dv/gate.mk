@@ -68,26 +68,35 @@ GATE_UNIT_FILES := $(foreach unit,$(GATE_UNITS),$(GATE_STITCH)/units/$(unit).v)
 # unit was routed.
 GATE_FALLBACK ?=
 
-# Copy the netlists, so that a layout run cannot change them under the
-# simulator, then synthesize the glue, stitch and check every unit port, and
-# run the gate-level test on the result
+# Netlists of one unit, routed or synthesized. A unit laid out in blocks
+# (PNR_BLOCKS_UNIT) has the netlist of its top, whose synthesized copy has the
+# parameters of the boxes dropped, and one netlist per block, and all of them go
+# into the unit's file.
+gate_routed = $(foreach design,$(1) $(PNR_BLOCKS_$(1)),$(GATE_ROUTED)/$(design)/base/6_final.v)
+gate_synthesized = $(if $(PNR_BLOCKS_$(1)),$(GATE_FALLBACK)/$(1)/$(1)_layout.v \
+	$(foreach block,$(PNR_BLOCKS_$(1)),$(GATE_FALLBACK)/$(block)/$(block).v),$(GATE_FALLBACK)/$(1)/$(1).v)
+
+# Copy the netlists of one unit, so that a layout run cannot change them under
+# the simulator
+#   $(call gate_copy,UNIT)
+gate_copy = routed="$(call gate_routed,$(1))"; synthesized="$(if $(GATE_FALLBACK),$(call gate_synthesized,$(1)))"; \
+	if ls $$routed > /dev/null 2>&1; then \
+		cat $$routed > $(GATE_STITCH)/units/$(1).v && echo "$(1) routed $$routed" >> $(GATE_STITCH)/sources.txt && \
+		echo "gate: $(1): routed netlist $$routed" || exit 1; \
+	elif [ -n "$$synthesized" ] && ls $$synthesized > /dev/null 2>&1; then \
+		cat $$synthesized > $(GATE_STITCH)/units/$(1).v && \
+		echo "$(1) synthesized $$synthesized" >> $(GATE_STITCH)/sources.txt && \
+		echo "gate: $(1): SYNTHESIZED netlist $$synthesized, no routed netlist in $(GATE_ROUTED)" || exit 1; \
+	else \
+		echo "gate: $(1): no routed netlist in $(GATE_ROUTED)$(if $(GATE_FALLBACK), and no synthesized one in $(GATE_FALLBACK))"; \
+		exit 1; \
+	fi
+
+# Copy the netlists, then synthesize the glue, stitch and check every unit
+# port, and run the gate-level test on the result
 gate-level-routed:
 	@rm -rf $(GATE_STITCH) && mkdir -p $(GATE_STITCH)/units
-	@for unit in $(GATE_UNITS); do \
-		routed=$(GATE_ROUTED)/$$unit/base/6_final.v; \
-		synthesized=$(if $(GATE_FALLBACK),$(GATE_FALLBACK)/$$unit/$$unit.v); \
-		if [ -f $$routed ]; then \
-			cp $$routed $(GATE_STITCH)/units/$$unit.v && echo "$$unit routed $$routed" >> $(GATE_STITCH)/sources.txt && \
-			echo "gate: $$unit: routed netlist $$routed" || exit 1; \
-		elif [ -n "$$synthesized" ] && [ -f $$synthesized ]; then \
-			cp $$synthesized $(GATE_STITCH)/units/$$unit.v && \
-			echo "$$unit synthesized $$synthesized" >> $(GATE_STITCH)/sources.txt && \
-			echo "gate: $$unit: SYNTHESIZED netlist $$synthesized, no routed netlist in $(GATE_ROUTED)" || exit 1; \
-		else \
-			echo "gate: $$unit: no routed netlist in $(GATE_ROUTED)$(if $(GATE_FALLBACK), and no synthesized one in $(GATE_FALLBACK))"; \
-			exit 1; \
-		fi; \
-	done
+	@$(foreach unit,$(GATE_UNITS),$(call gate_copy,$(unit));) true
 	@start=$$(date +%s); status=0; \
 	echo "gate: glue of $(GATE_TOP) with $(words $(GATE_BOXES)) units as boxes"; \
 	$(call synth_glue,$(GATE_TOP),$(LAYOUT_F),$(GATE_STITCH)/glue,$(GATE_BOXES),$(GATE_KEPT)) && \

@@ -11,6 +11,7 @@ ANTENNA_NETS = re.compile(r"\[INFO ANT-0002\] Found (\d+) net violations\.")
 ANTENNA_PINS = re.compile(r"\[INFO ANT-0001\] Found (\d+) pin violations\.")
 DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
 CELL_ROW = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+(\d+(?:\.\d+)?)$")
+SUPPLY_CHECK = re.compile(r"^layout: supply check of (\S+) (passed|failed)")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
 
@@ -132,7 +133,14 @@ def unit_results(work, unit):
     macros = cells.get("Macro", 0)
     physical = cells.get("Fill cell", 0) + cells.get("Tap cell", 0)
 
+    # Read the supply checks of a top with blocks, where its grid step made them
+    pdn_path = logs / "2_4_floorplan_pdn.log"
+    supply = [match.groups() for match in map(SUPPLY_CHECK.match, read(pdn_path)) if match]
+    supply_failed = [net for net, verdict in supply if verdict == "failed"]
+
     return {
+        "supply": len(supply),
+        "supply_failed": supply_failed,
         "setup": setup,
         "hold": hold,
         "drc": drc,
@@ -166,16 +174,18 @@ def main():
         result = results[unit]
         print(f"pnr: {unit} setup {result['setup']:+.1f} ps at WC, hold {result['hold']:+.1f} ps at BC, "
               f"{result['drc']} router violations, antenna violations on {result['antenna_nets']} nets "
-              f"and {result['antenna_pins']} pins")
+              f"and {result['antenna_pins']} pins"
+              + (f", {result['supply'] - len(result['supply_failed'])} of {result['supply']} supply checks passed"
+                 if result["supply"] else ""))
     if failed:
         sys.exit(1)
 
     # Print one line per unit
     print()
-    print(f"{'unit':<12} {'setup WC ps':>11} {'hold BC ps':>10} {'drc':>5} {'antenna':>7} "
+    print(f"{'unit':<18} {'setup WC ps':>11} {'hold BC ps':>10} {'drc':>5} {'antenna':>7} "
           f"{'area um2':>9} {'util %':>6} {'macros':>6} {'cells':>8} {'time s':>7}")
     for unit, result in results.items():
-        print(f"{unit:<12} {result['setup']:>+11.1f} {result['hold']:>+10.1f} {result['drc']:>5} "
+        print(f"{unit:<18} {result['setup']:>+11.1f} {result['hold']:>+10.1f} {result['drc']:>5} "
               f"{result['antenna_nets']:>7} "
               f"{result['area']:>9,.0f} {result['utilization']:>6.0f} {result['macros']:>6} "
               f"{result['cells']:>8,} {result['seconds']:>7.0f}")
@@ -191,6 +201,8 @@ def main():
             misses.append(f"{unit} has {result['drc']} router violations")
         if result["antenna_nets"] or result["antenna_pins"]:
             misses.append(f"{unit} has antenna violations")
+        if result["supply_failed"]:
+            misses.append(f"{unit} fails the supply check of {' '.join(result['supply_failed'])}")
     for miss in misses:
         print(f"pnr: {miss}")
     if misses:

@@ -23,9 +23,12 @@ export ADDITIONAL_LIBS
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement, with the settings of single units below
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN = 2
+PARTITION_DESIGNS := vol_trellis vol_trellis_search vol_trellis_array
+ifeq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
+  export CORE_UTILIZATION ?= 40
+  export CORE_ASPECT_RATIO ?= 1
+  export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 
@@ -42,6 +45,52 @@ endif
 # The lane ports of vol_sweep need a longer die edge than 40% gives
 ifeq ($(DESIGN_NAME),vol_sweep)
   export CORE_UTILIZATION = 30
+endif
+
+# Partitioned layout of vol_trellis. The blocks route up to M6 and the top
+# routes between them and over them on M7, where its grid joins theirs. Every
+# origin and size is a multiple of 5.76 um, the pitch of the supply straps and a
+# multiple of every track pitch up to M7, so that the pins of layout_pins.tcl
+# meet the pins that face them and miss the straps of either grid.
+ifneq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
+  PARTITION_BLOCK_HEIGHT := 587.52
+  PARTITION_HEIGHT := $(PARTITION_BLOCK_HEIGHT)
+  PARTITION_MARGIN := 17.28
+  PARTITION_GAP := 11.52
+  PARTITION_SEARCH_WIDTH := 224.64
+  PARTITION_ARRAY_WIDTH := 207.36
+  ifeq ($(DESIGN_NAME),vol_trellis_search)
+    PARTITION_WIDTH := $(PARTITION_SEARCH_WIDTH)
+    export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
+  endif
+  ifeq ($(DESIGN_NAME),vol_trellis_array)
+    PARTITION_WIDTH := $(PARTITION_ARRAY_WIDTH)
+  endif
+  ifeq ($(DESIGN_NAME),vol_trellis)
+    PARTITION_WIDTH := $(shell echo "2 * $(PARTITION_MARGIN) + $(PARTITION_GAP) + $(PARTITION_SEARCH_WIDTH) + $(PARTITION_ARRAY_WIDTH)" | bc)
+    PARTITION_HEIGHT := $(shell echo "2 * $(PARTITION_MARGIN) + $(PARTITION_BLOCK_HEIGHT)" | bc)
+    PARTITION_BLOCKS := vol_trellis_search vol_trellis_array
+    PARTITION_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(block)/base
+    export ADDITIONAL_LEFS += $(foreach block,$(PARTITION_BLOCKS),$(PARTITION_RESULTS)/$(block).lef)
+    export ADDITIONAL_GDS += $(foreach block,$(PARTITION_BLOCKS),$(PARTITION_RESULTS)/6_final.gds)
+    PARTITION_WC_LIBS = $(foreach block,$(PARTITION_BLOCKS),$(PARTITION_RESULTS)/$(block)_WC.lib)
+    PARTITION_BC_LIBS = $(foreach block,$(PARTITION_BLOCKS),$(PARTITION_RESULTS)/$(block)_BC.lib)
+    export ADDITIONAL_LIBS += $(PARTITION_WC_LIBS)
+    export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(PARTITION_WC_LIBS),$(ADDITIONAL_LIBS)) $(PARTITION_BC_LIBS)
+    export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_blocks.tcl)
+    export MAX_ROUTING_LAYER = M7
+    export MACRO_PLACE_HALO = 2.88 2.88
+    export MACRO_ROWS_HALO_X = 2.88
+    export MACRO_ROWS_HALO_Y = 2.88
+    export POST_PDN_TCL = $(abspath $(SYN_DIR)layout_grid_check.tcl)
+  else
+    export MAX_ROUTING_LAYER = M6
+  endif
+  export DIE_AREA = 0 0 $(PARTITION_WIDTH) $(PARTITION_HEIGHT)
+  export CORE_AREA = 2.16 2.16 $(shell echo "$(PARTITION_WIDTH) - 2.16" | bc) $(shell echo "$(PARTITION_HEIGHT) - 2.16" | bc)
+  export FOOTPRINT_TCL = $(abspath $(SYN_DIR)layout_pins.tcl)
+  export PDN_TCL = $(abspath $(SYN_DIR)layout_grid.tcl)
+  export PARTITION_MARGIN PARTITION_GAP PARTITION_BLOCK_HEIGHT
 endif
 
 # Time the reset pins from the clock tree on, once placement has buffered the reset net

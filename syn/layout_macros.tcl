@@ -63,9 +63,16 @@ proc place_column {macros x orientation} {
   }
 }
 
-# Place the columns at the edges and in pairs between them
-proc place_columns {patterns} {
-  global halo core_left core_right
+# Place the columns at the edges of a stretch of the core, the whole core by
+# default, and in pairs between them
+proc place_columns {patterns {core_left ""} {core_right ""}} {
+  global halo
+  if {$core_left eq ""} {
+    set core_left $::core_left
+  }
+  if {$core_right eq ""} {
+    set core_right $::core_right
+  }
   set columns [split_columns $patterns]
   set width [ord::dbu_to_microns [[[lindex $columns 0 0] getMaster] getWidth]]
   place_column [lindex $columns 0] [expr {$core_left + $halo}] MY
@@ -94,5 +101,10 @@ switch -- $::env(DESIGN_NAME) {
   }
   vol_chol {
     place_columns {u_hs_ram.* u_ring.u_work_ram.* g_row*}
+  }
+  vol_trellis_search {
+    # Keep strips free of macros at both edges for the cells behind the pins
+    place_columns {u_drive.u_part2_ram.* u_drive.u_set_ram.* u_drive.u_[ht]* u_drive.u_cost_ram.* u_mac.*} \
+      [expr {$core_left + 28}] [expr {$core_right - 48}]
   }
 }
