@@ -10,19 +10,24 @@ PNR_CORES ?= 2
 
 # Place and route one synthesized top in its own folder, from a copy of the
 # netlist and the layout constraints. The flow's own synthesis is skipped by
-# marking its two outputs old with -o, so they must be in place first.
-#   $(call pnr_run,TOP,NETLIST,WORKDIR)
+# marking its two outputs old with -o, so they must be in place first. A
+# fourth argument names flow targets to make after finish, in a make call of
+# their own, such as do-generate_abstract, which writes the LEF and the timing
+# models of a block for the top above it. PNR_TARGETS names targets to make in
+# place of finish, such as floorplan for a first look at a floorplan.
+#   $(call pnr_run,TOP,NETLIST,WORKDIR[,TARGETS])
 pnr_results = $(abspath $(3))/results/asap7/$(1)/base
+pnr_flow = $(MAKE) --no-print-directory -C $(3) -f $(PNR_FLOW) \
+	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) \
+	OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_CORES) \
+	-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v \
+	-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc
 pnr_run = { rm -rf $(foreach kind,results logs reports objects,$(abspath $(3))/$(kind)/asap7/$(1)) && \
 	mkdir -p $(call pnr_results,$(1),$(2),$(3)) && \
 	cp $(2) $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v && \
 	cp $(PNR_SDC) $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc && \
-	$(MAKE) --no-print-directory -C $(3) -f $(PNR_FLOW) \
-		DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) \
-		OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_CORES) \
-		-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v \
-		-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc \
-		finish; }
+	$(call pnr_flow,$(1),$(2),$(3)) $(or $(PNR_TARGETS),finish) \
+	$(if $(and $(4),$(if $(PNR_TARGETS),,yes)),&& $(call pnr_flow,$(1),$(2),$(3)) $(4)); }
 
 # Equivalence checker
 EQCHECK ?= eqcheck
@@ -40,10 +45,13 @@ EQCHECK_GOLDEN_X ?= auto
 # value (a read past the end of an array), the netlist may give any value
 # there, so those bits are taken as don't-care. The findings that name one are
 # printed with the choice.
-#   $(call pnr_equivalence,TOP,FILELIST,STAGES,NETLIST,DIR[,PARAMETERS])
+# Units named in a seventh argument stay black boxes in the reference, as in
+# the top of a partitioned layout, and are compared at their pins.
+#   $(call pnr_equivalence,TOP,FILELIST,STAGES,NETLIST,DIR[,PARAMETERS[,BOXES]])
 pnr_equivalence = { rm -rf $(5) && mkdir -p $(5)/in && \
 	cp $(4) $(5)/in/net.v && cp -r $(3) $(5)/in/stages && \
-	$(SYNTH) ref --top $(1) $(foreach setting,$(6),-G $(setting)) $(foreach lib,$(EQCHECK_LIBS),--lib $(lib)) -D VOL_RAM_MACROS -f $(2) \
+	$(SYNTH) ref --top $(1) $(foreach setting,$(6),-G $(setting)) $(foreach box,$(7),--blackbox $(box)) \
+		$(foreach lib,$(EQCHECK_LIBS),--lib $(lib)) -D VOL_RAM_MACROS -f $(2) \
 		-o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
 	golden_x=free && { test "$(EQCHECK_GOLDEN_X)" = free || ! grep -q '^x ' $(5)/in/findings.txt || golden_x=dont_care; } && \
 	{ grep -h '^x \|can pass the end' $(5)/in/findings.txt | sed 's/^/equivalence: $(1) finding /'; \

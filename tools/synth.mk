@@ -52,3 +52,8 @@ synth_summary = $(PYTHON) tools/synth_summary.py $(1) $(2)
 # ports of the text, for a netlist into which routed units are stitched.
 #   $(call synth_glue,TOP,FILELIST,OUTDIR,BOXES,KEPT)
 synth_glue = { $(call synth_exec,$(1),$(2),$(3),boxes="$(4)" keep="$(5)" fanout_nets=0); }
+
+# Synthesize a top whose units named in BOXES stay black boxes, with the inner
+# stages for the equivalence check and parameters of the top as NAME=VALUE words
+#   $(call synth_boxed,TOP,FILELIST,OUTDIR,STAGES,PARAMETERS,BOXES)
+synth_boxed = { rm -rf $(4) && $(call synth_exec,$(1),$(2),$(3),stages=$(4) $(if $(5),parameters="$(5)") boxes="$(6)" fanout_nets=0); }
