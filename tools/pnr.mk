@@ -14,10 +14,13 @@ PNR_CORES ?= 2
 # fourth argument names flow targets to make after finish, in a make call of
 # their own, such as do-generate_abstract, which writes the LEF and the timing
 # models of a block for the top above it. PNR_TARGETS names targets to make in
-# place of finish, such as floorplan for a first look at a floorplan.
+# place of finish, such as floorplan for a first look at a floorplan. The
+# flow's make runs one job at a time, also where the blocks of a unit run side
+# by side under make -j, because a parallel make of the flow looks for the
+# constraints of a step before the step has written them.
 #   $(call pnr_run,TOP,NETLIST,WORKDIR[,TARGETS])
 pnr_results = $(abspath $(3))/results/asap7/$(1)/base
-pnr_flow = $(MAKE) --no-print-directory -C $(3) -f $(PNR_FLOW) \
+pnr_flow = $(MAKE) --no-print-directory -j1 -C $(3) -f $(PNR_FLOW) \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) \
 	OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_CORES) \
 	-o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v \
