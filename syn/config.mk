@@ -47,8 +47,10 @@ ifeq ($(DESIGN_NAME),vol_sweep)
   export CORE_UTILIZATION = 30
 endif
 
-# Partitioned layout of vol_trellis. The blocks route up to M6 and the top
-# routes between them and over them on M7, where its grid joins theirs. Every
+# Partitioned layout of vol_trellis. The top routes in the channels between
+# the blocks. The array block routes up to M6 and the search block, whose macro
+# columns leave few vertical tracks, up to M7. The grid of the top takes the
+# supply pins of each block on the layer above its top layer. Every
 # origin and size is a multiple of 5.76 um, the pitch of the supply straps and a
 # multiple of every track pitch up to M7, so that the pins of layout_pins.tcl
 # meet the pins that face them and miss the straps of either grid.
@@ -57,14 +59,17 @@ ifneq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
   PARTITION_HEIGHT := $(PARTITION_BLOCK_HEIGHT)
   PARTITION_MARGIN := 17.28
   PARTITION_GAP := 11.52
-  PARTITION_SEARCH_WIDTH := 224.64
+  PARTITION_SEARCH_WIDTH := 259.20
   PARTITION_ARRAY_WIDTH := 207.36
   ifeq ($(DESIGN_NAME),vol_trellis_search)
     PARTITION_WIDTH := $(PARTITION_SEARCH_WIDTH)
     export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
+    export MAX_ROUTING_LAYER = M7
+    export PLACE_DENSITY = 0.50
   endif
   ifeq ($(DESIGN_NAME),vol_trellis_array)
     PARTITION_WIDTH := $(PARTITION_ARRAY_WIDTH)
+    export MAX_ROUTING_LAYER = M6
   endif
   ifeq ($(DESIGN_NAME),vol_trellis)
     PARTITION_WIDTH := $(shell echo "2 * $(PARTITION_MARGIN) + $(PARTITION_GAP) + $(PARTITION_SEARCH_WIDTH) + $(PARTITION_ARRAY_WIDTH)" | bc)
@@ -83,8 +88,6 @@ ifneq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
     export MACRO_ROWS_HALO_X = 2.88
     export MACRO_ROWS_HALO_Y = 2.88
     export POST_PDN_TCL = $(abspath $(SYN_DIR)layout_grid_check.tcl)
-  else
-    export MAX_ROUTING_LAYER = M6
   endif
   export DIE_AREA = 0 0 $(PARTITION_WIDTH) $(PARTITION_HEIGHT)
   export CORE_AREA = 2.16 2.16 $(shell echo "$(PARTITION_WIDTH) - 2.16" | bc) $(shell echo "$(PARTITION_HEIGHT) - 2.16" | bc)

@@ -103,8 +103,9 @@ switch -- $::env(DESIGN_NAME) {
     place_columns {u_hs_ram.* u_ring.u_work_ram.* g_row*}
   }
   vol_trellis_search {
-    # Keep strips free of macros at both edges for the cells behind the pins
+    # Keep the macros in the left part, so that the vertical tracks over the
+    # right part stay free for the lane outputs along the right edge
     place_columns {u_drive.u_part2_ram.* u_drive.u_set_ram.* u_drive.u_[ht]* u_drive.u_cost_ram.* u_mac.*} \
-      [expr {$core_left + 28}] [expr {$core_right - 48}]
+      $core_left [expr {$core_left + 150}]
   }
 }

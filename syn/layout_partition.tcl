@@ -6,6 +6,9 @@ set partition_margin $::env(PARTITION_MARGIN)
 set partition_gap $::env(PARTITION_GAP)
 set partition_blocks {vol_trellis_search u_search vol_trellis_array u_array}
 
+# Layer of the supply pins of each block, its top routing layer
+set block_pin_layers {vol_trellis_search M7 vol_trellis_array M6}
+
 # Supply straps of every grid, from the lower left corner of its core: layer,
 # offset of the centre of the first strap, width and spacing of the pair, all
 # at one pitch. The pins of
