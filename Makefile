@@ -130,10 +130,15 @@ pnr_whole = echo "pnr: synthesis of $(1)"; \
 
 # Lay out the blocks of one unit, then its top. The flow's netlist reader takes
 # no parameters on an instance, so they are dropped from the boxes in the
-# copy that the layout reads.
+# copy that the layout reads. PNR_KEEP_BLOCKS=1 keeps the blocks of an
+# earlier run, with their abstracts, and lays out the top alone.
 #   $(call pnr_parts,UNIT)
+pnr_blocks = $(if $(PNR_KEEP_BLOCKS),\
+	ls $(foreach block,$(PNR_BLOCKS_$(1)),$(foreach file,$(block).lef $(block)_WC.lib $(block)_BC.lib 6_final.v,\
+		$(PNR)/results/asap7/$(block)/base/$(file))) > /dev/null && echo "pnr: blocks of $(1) kept from an earlier run",\
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach block,$(PNR_BLOCKS_$(1)),pnr-block-$(block)))
 pnr_parts = echo "pnr: blocks of $(1): $(PNR_BLOCKS_$(1))"; \
-	if $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach block,$(PNR_BLOCKS_$(1)),pnr-block-$(block)); then \
+	if $(call pnr_blocks,$(1)); then \
 		echo "pnr: synthesis of $(1) with its blocks as boxes"; \
 		if $(call synth_boxed,$(1),$(RTL_F),$(PNR_SYNTH)/$(1),$(PNR_SYNTH)/$(1)/stages,$(PNR_PARAMETERS),$(PNR_BLOCKS_$(1))) && \
 			sed -E 's/^( *($(subst $(space),|,$(PNR_BLOCKS_$(1))))) \#\(.*\)( .*\($$)/\1\3/' \

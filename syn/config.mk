@@ -66,6 +66,9 @@ ifneq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
     export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
     export MAX_ROUTING_LAYER = M7
     export PLACE_DENSITY = 0.50
+    # Hand what global routing leaves over at the macro edges to the router,
+    # whose violations are the figure that counts
+    export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
   endif
   ifeq ($(DESIGN_NAME),vol_trellis_array)
     PARTITION_WIDTH := $(PARTITION_ARRAY_WIDTH)

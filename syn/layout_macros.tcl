@@ -63,16 +63,9 @@ proc place_column {macros x orientation} {
   }
 }
 
-# Place the columns at the edges of a stretch of the core, the whole core by
-# default, and in pairs between them
-proc place_columns {patterns {core_left ""} {core_right ""}} {
-  global halo
-  if {$core_left eq ""} {
-    set core_left $::core_left
-  }
-  if {$core_right eq ""} {
-    set core_right $::core_right
-  }
+# Place the columns at the edges and in pairs between them
+proc place_columns {patterns} {
+  global halo core_left core_right
   set columns [split_columns $patterns]
   set width [ord::dbu_to_microns [[[lindex $columns 0 0] getMaster] getWidth]]
   place_column [lindex $columns 0] [expr {$core_left + $halo}] MY
@@ -94,6 +87,52 @@ proc place_columns {patterns {core_left ""} {core_right ""}} {
   puts "layout: [llength $columns] macro columns"
 }
 
+# Place the columns of a stretch of the core in pairs, back to back, with the
+# spare width shared equally between the channels that the pin edges face. The
+# macros of each column stand in two stacks, one from the bottom and one from
+# the top of the core, so that a band across the middle of the stretch stays
+# free of macros for the horizontal wires.
+proc place_stacked_columns {patterns left right} {
+  global halo core_bottom core_height
+  set columns [split_columns $patterns]
+  set count [llength $columns]
+  set used 0
+  foreach column $columns {
+    set used [expr {$used + [ord::dbu_to_microns [[[lindex $column 0] getMaster] getWidth]] + 2 * $halo}]
+  }
+  set channels [expr {$count / 2}]
+  set channel [expr {($right - $left - $used) / max($channels, 1)}]
+  if {$channel < 0} {
+    error "layout: the macro columns need [format %.1f $used] um, more than the stretch of [expr {$right - $left}] um"
+  }
+
+  set x $left
+  set core_top [expr {$core_bottom + $core_height}]
+  for {set index 0} {$index < $count} {incr index} {
+    set macros [lindex $columns $index]
+    set master [[lindex $macros 0] getMaster]
+    set width [ord::dbu_to_microns [$master getWidth]]
+    set height [ord::dbu_to_microns [$master getHeight]]
+    set orientation [expr {$index % 2 == 0 ? "MY" : "R0"}]
+    set lower [expr {([llength $macros] + 1) / 2}]
+    for {set slot 0} {$slot < [llength $macros]} {incr slot} {
+      if {$slot < $lower} {
+        set y [expr {$core_bottom + $halo + $slot * ($height + 2 * $halo)}]
+      } else {
+        set y [expr {$core_top - $halo - $height - ($slot - $lower) * ($height + 2 * $halo)}]
+      }
+      set inst [lindex $macros $slot]
+      place_macro -macro_name [$inst getName] -location [list [expr {$x + $halo}] $y] -orientation $orientation
+      $inst setPlacementStatus LOCKED
+    }
+    set x [expr {$x + $width + 2 * $halo}]
+    if {$index % 2 == 0 && $index + 1 < $count} {
+      set x [expr {$x + $channel}]
+    }
+  }
+  puts "layout: $count macro columns in stacks, channels of [format %.1f $channel] um"
+}
+
 # Columns of each unit, left to right
 switch -- $::env(DESIGN_NAME) {
   vol_dma {
@@ -105,7 +144,7 @@ switch -- $::env(DESIGN_NAME) {
   vol_trellis_search {
     # Keep the macros in the left part, so that the vertical tracks over the
     # right part stay free for the lane outputs along the right edge
-    place_columns {u_drive.u_part2_ram.* u_drive.u_set_ram.* u_drive.u_[ht]* u_drive.u_cost_ram.* u_mac.*} \
-      $core_left [expr {$core_left + 150}]
+    place_stacked_columns {u_drive.u_part2_ram.* u_drive.u_set_ram.* u_drive.u_[ht]* u_drive.u_cost_ram.* u_mac.*} \
+      $core_left [expr {$core_left + 170}]
   }
 }
