@@ -59,13 +59,18 @@ ifneq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
   PARTITION_HEIGHT := $(PARTITION_BLOCK_HEIGHT)
   PARTITION_MARGIN := 17.28
   PARTITION_GAP := 11.52
-  PARTITION_SEARCH_WIDTH := 259.20
+  PARTITION_SEARCH_WIDTH := 288.00
   PARTITION_ARRAY_WIDTH := 207.36
   ifeq ($(DESIGN_NAME),vol_trellis_search)
     PARTITION_WIDTH := $(PARTITION_SEARCH_WIDTH)
     export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)layout_macros.tcl)
     export MAX_ROUTING_LAYER = M7
     export PLACE_DENSITY = 0.50
+    # Keep the cells 5 um from the pin edges of the macros, where the router
+    # left its violations with the shared halo of 2 um
+    export MACRO_PLACE_HALO = 5 2
+    export MACRO_ROWS_HALO_X = 5
+    export MACRO_ROWS_HALO_Y = 2
     # Hand what global routing leaves over at the macro edges to the router,
     # whose violations are the figure that counts
     export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion

@@ -94,6 +94,7 @@ proc place_columns {patterns} {
 # free of macros for the horizontal wires.
 proc place_stacked_columns {patterns left right} {
   global halo core_bottom core_height
+  set halo_y [lindex $::env(MACRO_PLACE_HALO) end]
   set columns [split_columns $patterns]
   set count [llength $columns]
   set used 0
@@ -117,9 +118,9 @@ proc place_stacked_columns {patterns left right} {
     set lower [expr {([llength $macros] + 1) / 2}]
     for {set slot 0} {$slot < [llength $macros]} {incr slot} {
       if {$slot < $lower} {
-        set y [expr {$core_bottom + $halo + $slot * ($height + 2 * $halo)}]
+        set y [expr {$core_bottom + $halo_y + $slot * ($height + 2 * $halo_y)}]
       } else {
-        set y [expr {$core_top - $halo - $height - ($slot - $lower) * ($height + 2 * $halo)}]
+        set y [expr {$core_top - $halo_y - $height - ($slot - $lower) * ($height + 2 * $halo_y)}]
       }
       set inst [lindex $macros $slot]
       place_macro -macro_name [$inst getName] -location [list [expr {$x + $halo}] $y] -orientation $orientation
@@ -145,6 +146,6 @@ switch -- $::env(DESIGN_NAME) {
     # Keep the macros in the left part, so that the vertical tracks over the
     # right part stay free for the lane outputs along the right edge
     place_stacked_columns {u_drive.u_part2_ram.* u_drive.u_set_ram.* u_drive.u_[ht]* u_drive.u_cost_ram.* u_mac.*} \
-      $core_left [expr {$core_left + 170}]
+      $core_left [expr {$core_left + 200}]
   }
 }
