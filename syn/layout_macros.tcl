@@ -93,8 +93,10 @@ proc place_columns {patterns} {
 # the top of the core, so that a band across the middle of the stretch stays
 # free of macros for the horizontal wires.
 proc place_stacked_columns {patterns left right} {
-  global halo core_bottom core_height
+  global halo core_left core_bottom core_height strap_layers strap_pitch
   set halo_y [lindex $::env(MACRO_PLACE_HALO) end]
+  lassign [dict get $strap_layers M5] strap_offset strap_width strap_spacing
+  set strap_gap [expr {($strap_offset + 1.5 * $strap_width + $strap_spacing + $strap_offset - $strap_width / 2 + $strap_pitch) / 2}]
   set columns [split_columns $patterns]
   set count [llength $columns]
   set used 0
@@ -115,6 +117,12 @@ proc place_stacked_columns {patterns left right} {
     set width [ord::dbu_to_microns [$master getWidth]]
     set height [ord::dbu_to_microns [$master getHeight]]
     set orientation [expr {$index % 2 == 0 ? "MY" : "R0"}]
+
+    # Move the pin edge to the middle between two supply straps on M5, the
+    # layer that the pins escape to
+    set pin_x [expr {$orientation eq "MY" ? $x + $halo + $width : $x + $halo}]
+    set shift [expr {fmod($strap_gap - fmod($pin_x - $core_left, $strap_pitch) + 2.5 * $strap_pitch, $strap_pitch) - $strap_pitch / 2}]
+    set x [expr {$x + $shift}]
     set lower [expr {([llength $macros] + 1) / 2}]
     for {set slot 0} {$slot < [llength $macros]} {incr slot} {
       if {$slot < $lower} {
@@ -143,9 +151,10 @@ switch -- $::env(DESIGN_NAME) {
     place_columns {u_hs_ram.* u_ring.u_work_ram.* g_row*}
   }
   vol_trellis_search {
+    source [file join [file dirname [info script]] layout_partition.tcl]
     # Keep the macros in the left part, so that the vertical tracks over the
     # right part stay free for the lane outputs along the right edge
     place_stacked_columns {u_drive.u_part2_ram.* u_drive.u_set_ram.* u_drive.u_[ht]* u_drive.u_cost_ram.* u_mac.*} \
-      $core_left [expr {$core_left + 200}]
+      $core_left [expr {$core_left + 190}]
   }
 }
