@@ -59,6 +59,8 @@ rtl/vol_trellis_drive_store.sv
 rtl/vol_trellis_drive_pass.sv
 rtl/vol_trellis_drive.sv
 rtl/vol_trellis_out.sv
+rtl/vol_trellis_search.sv
+rtl/vol_trellis_array.sv
 rtl/vol_trellis.sv
 rtl/vol_sweep.sv
 rtl/vol_top.sv

@@ -184,6 +184,57 @@ proc place_diagonal {pattern left right} {
   puts "layout: diagonal of $count macros"
 }
 
+# Place the columns of a stretch of the core in pairs, back to back, with the
+# spare width shared equally between the channels that the pin edges face. The
+# macros of each column stand in two stacks, one from the bottom and one from
+# the top of the core, so that a band across the middle of the stretch stays
+# free of macros for the horizontal wires.
+proc place_stacked_columns {patterns left right} {
+  global halo core_bottom core_height
+  set halo_y [lindex $::env(MACRO_PLACE_HALO) end]
+  set columns [split_columns $patterns]
+  set count [llength $columns]
+  set used 0
+  foreach column $columns {
+    set used [expr {$used + [ord::dbu_to_microns [[[lindex $column 0] getMaster] getWidth]] + 2 * $halo}]
+  }
+  set channels [expr {$count / 2}]
+  set channel [expr {($right - $left - $used) / max($channels, 1)}]
+  if {$channel < 0} {
+    error "layout: the macro columns need [format %.1f $used] um, more than the stretch of [expr {$right - $left}] um"
+  }
+
+  set x $left
+  set core_top [expr {$core_bottom + $core_height}]
+  for {set index 0} {$index < $count} {incr index} {
+    set macros [lindex $columns $index]
+    set master [[lindex $macros 0] getMaster]
+    set width [ord::dbu_to_microns [$master getWidth]]
+    set height [ord::dbu_to_microns [$master getHeight]]
+    set orientation [expr {$index % 2 == 0 ? "MY" : "R0"}]
+    set lower [expr {([llength $macros] + 1) / 2}]
+    for {set slot 0} {$slot < [llength $macros]} {incr slot} {
+      if {$slot < $lower} {
+        set y [expr {$core_bottom + $halo_y + $slot * ($height + 2 * $halo_y)}]
+      } else {
+        set y [expr {$core_top - $halo_y - $height - ($slot - $lower) * ($height + 2 * $halo_y)}]
+      }
+      set inst [lindex $macros $slot]
+      set macro_x [expr {$x + $halo}]
+      if {$orientation eq "R0"} {
+        set macro_x [clear_pin_tracks $macro_x $master]
+      }
+      place_macro -macro_name [$inst getName] -location [list $macro_x $y] -orientation $orientation
+      $inst setPlacementStatus LOCKED
+    }
+    set x [expr {$x + $width + 2 * $halo}]
+    if {$index % 2 == 0 && $index + 1 < $count} {
+      set x [expr {$x + $channel}]
+    }
+  }
+  puts "layout: $count macro columns in stacks, channels of [format %.1f $channel] um"
+}
+
 # Macros of each unit
 switch -- $::env(DESIGN_NAME) {
   vol_dma {
@@ -198,5 +249,11 @@ switch -- $::env(DESIGN_NAME) {
   }
   vol_chol {
     place_columns {u_hs_ram.* u_ring.u_work_ram.* g_row*}
+  }
+  vol_trellis_search {
+    # Keep the macros in the left part, so that the vertical tracks over the
+    # right part stay free for the lane outputs along the right edge
+    place_stacked_columns {u_drive.u_store.u_part2_ram.* u_drive.u_store.u_set_ram.* u_drive.u_store.u_[ht]*
+      u_drive.u_store.u_cost_ram.* u_mac.*} $core_left [expr {$core_left + 200}]
   }
 }
