@@ -43,6 +43,7 @@ module vol_llr_cost_table
 );
 
   localparam int unsigned Bytes = MaxLayers * MaxBits;
+  localparam int unsigned ByteW = $clog2(Bytes);
   localparam int unsigned BiasRawW = Mcq2W + 8;
   localparam int unsigned BiasW = BiasRawW - 12;
   localparam int unsigned SumW = MetricW + 3;
@@ -208,6 +209,7 @@ module vol_llr_cost_table
     int unsigned levels;
     int unsigned q;
     int unsigned byte_index;
+    logic [ByteW-1:0] byte_select;
     logic [SumW-1:0] sum;
     logic bit_value;
     line_cost = '0;
@@ -217,11 +219,12 @@ module vol_llr_cost_table
       for (int unsigned j = 0; j < MaxLevels; j++) begin
         sum = SumW'(bias_q[j]);
         for (int unsigned m = 0; m < 4; m++) begin
-          byte_index = int'(line_layer) * q + 2 * m + axis;
-          bit_value  = LevelBits[hold_q.modulation][j][m];
+          byte_index  = int'(line_layer) * q + 2 * m + axis;
+          byte_select = ByteW'(byte_index);
+          bit_value   = LevelBits[hold_q.modulation][j][m];
           if (2 * m < q && byte_index < Bytes) begin
-            if ((positive_q[byte_index] && bit_value) || (negative_q[byte_index] && !bit_value)) begin
-              sum = sum + SumW'(weight_q[byte_index]);
+            if ((positive_q[byte_select] && bit_value) || (negative_q[byte_select] && !bit_value)) begin
+              sum = sum + SumW'(weight_q[byte_select]);
             end
           end
         end
@@ -379,6 +382,7 @@ module vol_llr_cost_table
     int unsigned levels;
     int unsigned q;
     int unsigned byte_index;
+    logic [ByteW-1:0] byte_select;
     logic bit_value;
     slice_weight = '0;
     slice_select = '0;
@@ -389,15 +393,16 @@ module vol_llr_cost_table
       slice_winv_e[order] = hold_q.slice_on ? hold_q.winv_e[order] : '0;
       for (int unsigned axis = 0; axis < 2; axis++) begin
         for (int unsigned m = 0; m < 4; m++) begin
-          byte_index = (1 - order) * q + 2 * m + axis;
-          bit_value  = 1'b0;
+          byte_index  = (1 - order) * q + 2 * m + axis;
+          byte_select = ByteW'(byte_index);
+          bit_value   = 1'b0;
           if (hold_q.slice_on && 2 * m < q) begin
-            slice_weight[order][axis][m] = weight_q[byte_index];
+            slice_weight[order][axis][m] = weight_q[byte_select];
             for (int unsigned j = 0; j < MaxLevels; j++) begin
               bit_value = LevelBits[hold_q.modulation][j][m];
               if (j < levels) begin
-                slice_select[order][axis][j][m] = (positive_q[byte_index] && bit_value) ||
-                    (negative_q[byte_index] && !bit_value);
+                slice_select[order][axis][j][m] = (positive_q[byte_select] && bit_value) ||
+                    (negative_q[byte_select] && !bit_value);
               end
             end
           end
