@@ -138,7 +138,7 @@ Weaknesses
        the miter to 0 in both copies before they prove it. Each proof
        therefore holds for that one choice of the values that a branch leaves
        unassigned or that a read past the end of an array returns, and the
-       runner prints the number of such bits for every proof (up to 1,056, in
+       runner prints the number of such bits for every proof (up to 1,028, in
        m67). An output port that a register drives directly is left undriven
        by the cut in both copies and compared as 0 (m70).
    * - Noise-free outer points below the DR-1 edge SNR

@@ -381,7 +381,6 @@ module vol_llr_cost_table
   always_comb begin
     int unsigned levels;
     int unsigned q;
-    int unsigned byte_index;
     logic [ByteW-1:0] byte_select;
     logic bit_value;
     slice_weight = '0;
@@ -393,8 +392,7 @@ module vol_llr_cost_table
       slice_winv_e[order] = hold_q.slice_on ? hold_q.winv_e[order] : '0;
       for (int unsigned axis = 0; axis < 2; axis++) begin
         for (int unsigned m = 0; m < 4; m++) begin
-          byte_index  = (1 - order) * q + 2 * m + axis;
-          byte_select = ByteW'(byte_index);
+          byte_select = ByteW'((1 - order) * q + 2 * m + axis);
           bit_value   = 1'b0;
           if (hold_q.slice_on && 2 * m < q) begin
             slice_weight[order][axis][m] = weight_q[byte_select];
