@@ -166,27 +166,20 @@ Weaknesses
        ``DELTA`` 16, 11 at 0x400, in a model run outside the make targets). The
        pivots are floored and flagged as specified, and the RTL matches the
        model, but such a group's LLRs are not those of exact whitening.
-   * - Arrays read past their end in the netlist
-     - The synthesis front end still warns that one read can pass the end of
-       its array, that of ``cand_part2`` (12 entries) in
-       ``vol_trellis_drive``. The findings of the equivalence references also
-       name unknown values at reads whose index has more bits than the array
-       needs: the Gram entries of ``vol_chol_ring`` (six, read by a three-bit
-       index that a unique case keeps below six), and the byte flags and
-       weights of ``vol_llr_cost`` and the diagonal of ``vol_ingest_whiten``
-       (read by an integer index that a test beside it keeps in range). The
-       reference of ``vol_sweep`` names as unknown the table reads of its
-       lanes by grid level too, although their four-bit indexes cannot pass
-       the end. No such read passes the end in operation, but the netlist is
-       free to return any value there. The references of ``vol_dma``,
-       ``vol_gram``, ``vol_ingest``, ``vol_chol``, ``vol_llr``, ``vol_sweep``
-       and ``vol_seq`` also hold the unknown default of a choice whose
-       conditions synthesis finds exclusive, which the RTL never selects. The
-       equivalence run fails every unit whose reference holds an unknown
-       value, so ``make pnr-equivalence`` can pass only for ``vol_csr``,
-       ``vol_mon``, ``vol_chbuf`` and ``vol_mf``. These findings come from the
-       reference step of that target, which was run alone for each unit in
-       the layout configuration, and the proofs were not run for this list.
+   * - Unknown values in the equivalence references
+     - No read of the design can pass the end of its array in the netlist.
+       The references of ``make pnr-equivalence`` still name unknown values
+       at reads whose index has more bits than its array needs, where a
+       unique case or a test beside the read keeps the index in range (the
+       Gram entries of ``vol_chol_ring``, the diagonal of
+       ``vol_ingest_whiten`` and the lane tables of ``vol_sweep``), and at
+       the empty default of a choice whose conditions synthesis finds
+       exclusive (``vol_dma``, ``vol_gram``, ``vol_ingest``, ``vol_chol``,
+       ``vol_llr``, ``vol_sweep`` and ``vol_seq``). Every proof holds these
+       values free and passes only where none of them reaches an output or
+       a register, so the routed netlists do not depend on them. Simulation
+       still gives x there if a later change lets such a read go out of
+       range.
    * - Timing margin
      - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
        layout estimate, with 2 to 802 ps to spare, and the full design meets it
