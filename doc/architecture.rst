@@ -2764,16 +2764,19 @@ Layout
 ``make pnr`` places and routes each unit as its own block in the
 configuration of the 64-lane layout build, and ``make pnr-equivalence``
 compares each routed netlist with the RTL of its unit in that configuration.
-The README gives the scope. Setup is timed at the slow corner (WC) and hold
-at the fast corner (BC) after routing, at 3,125 ps. Cells excludes fill and
-tap cells, and area and utilization include the macros. Run time is the sum
-of the flow's steps without synthesis, on two cores each, with five layouts
-and other jobs sharing the machine.
+The README gives the scope. ``vol_trellis`` is laid out in two blocks and a
+top, as described below. Setup is timed at the slow corner (WC) and hold at
+the fast corner (BC) after routing, at 3,125 ps. Cells excludes fill and tap
+cells, and area and utilization include the macros and, for the trellis top,
+the blocks. Run time is the sum of the flow's steps without synthesis, on two
+cores each, with up to four layouts and other jobs sharing the machine.
+Unrouted nets counts the signal nets of two or more pins that have no wire in
+the final layout.
 
-.. list-table:: Units after routing (``make pnr``, ``make pnr-equivalence``)
+.. list-table:: Units and blocks after routing (``make pnr``, ``make pnr-equivalence``)
    :header-rows: 1
 
-   * - Unit
+   * - Unit or block
      - Cells
      - Macros
      - Area (um2)
@@ -2781,6 +2784,7 @@ and other jobs sharing the machine.
      - Setup (ps)
      - Hold (ps)
      - Router violations
+     - Unrouted nets
      - Antenna violations
      - Run time (min)
      - Equivalence
@@ -2793,7 +2797,8 @@ and other jobs sharing the machine.
      - +30.5
      - 0
      - 0
-     - 1.4
+     - 0
+     - 0.5
      - proved
    * - ``vol_mon``
      - 19,182
@@ -2804,40 +2809,44 @@ and other jobs sharing the machine.
      - +38.5
      - 0
      - 0
-     - 3.0
+     - 0
+     - 0.8
      - proved
    * - ``vol_seq``
-     - 31,101
+     - 30,845
      - 0
-     - 4,737
-     - 44
-     - +416.2
-     - +32.9
+     - 4,730
+     - 43
+     - +429.9
+     - +32.4
      - 0
      - 0
-     - 4.2
+     - 0
+     - 0.7
      - proved
    * - ``vol_dma``
-     - 54,740
+     - 55,270
      - 9
-     - 9,997
-     - 37
-     - not timed
-     - not timed
-     - 26
+     - 10,060
+     - 38
+     - +570.1
+     - +19.1
      - 0
-     - 12.8
+     - 0
+     - 0
+     - 2.0
      - proved
    * - ``vol_ingest``
-     - 178,649
+     - 176,772
      - 0
-     - 25,745
+     - 25,503
      - 42
-     - +359.2
-     - +18.4
+     - +362.5
+     - +17.7
      - 0
      - 0
-     - 20.2
+     - 0
+     - 10.4
      - proved
    * - ``vol_gram``
      - 114,519
@@ -2848,52 +2857,57 @@ and other jobs sharing the machine.
      - +28.3
      - 0
      - 0
-     - 19.7
+     - 0
+     - 3.8
      - proved
    * - ``vol_chol``
-     - 167,904
+     - 169,323
      - 25
-     - 29,951
+     - 30,057
      - 43
-     - +285.7
-     - +15.1
+     - +277.1
+     - +20.5
      - 0
      - 0
-     - 20.3
+     - 0
+     - 4.8
      - proved
    * - ``vol_chbuf``
-     - 24,596
+     - 31,651
      - 26
-     - 43,275
-     - 41
-     - +1,125.5
-     - +13.7
+     - 43,852
+     - 42
+     - +1,111.5
+     - +22.6
      - 0
      - 0
-     - 9.5
+     - 0
+     - 1.9
      - proved
    * - ``vol_mf``
-     - 217,020
+     - 219,070
      - 16
-     - 35,303
+     - 35,337
      - 42
-     - +271.0
-     - +14.1
+     - +289.6
+     - +14.0
      - 0
      - 0
-     - 25.0
+     - 0
+     - 4.5
      - proved
    * - ``vol_llr``
-     - 260,351
+     - 258,340
      - 1
-     - 36,273
+     - 36,230
      - 43
-     - +215.8
-     - +18.0
+     - +391.9
+     - +18.6
      - 0
      - 0
-     - 25.9
-     - proved
+     - 0
+     - 6.9
+     - no answer (see below)
    * - ``vol_sweep``
      - 196,302
      - 26
@@ -2903,61 +2917,129 @@ and other jobs sharing the machine.
      - +23.4
      - 0
      - 0
-     - 21.2
-     - proved
-   * - ``vol_trellis``
-     - 494,315 before layout
-     - 48
-     - none
-     - none
-     - not timed
-     - not timed
-     - 2,220
      - 0
-     - about 74
-     - no routed netlist
+     - 5.7
+     - proved
+   * - ``vol_trellis_search`` block
+     - 273,663
+     - 48
+     - 53,524
+     - 32
+     - +477.5
+     - +9.2
+     - 0
+     - 0
+     - 0
+     - 14.4
+     - proved
+   * - ``vol_trellis_array`` block
+     - 334,324
+     - 0
+     - 42,785
+     - 36
+     - +331.8
+     - +16.8
+     - 0
+     - 0
+     - 0
+     - 15.1
+     - proved
+   * - ``vol_trellis`` top
+     - 21,448
+     - 2
+     - 293,120
+     - 88
+     - +423.4
+     - +41.4
+     - 0
+     - 0
+     - 0
+     - 3.8
+     - proved
 
-``vol_dma`` has no slack figures, because its router leaves four shorts and
-the parasitic extraction of the final report refuses a layout with shorts.
-Its area and utilization are those after routing. The row of
-``vol_trellis`` is its first layout, at the shared settings, whose detailed
-routing ended with 2,220 violations (414 shorts and 9 opens among them, most
-on M4) and wrote no routed database, so it has no area, slack or routed
-netlist. Its run time is the wall time of that layout. A second layout, with
-the macros of its drive and MAC stores in columns and 35% utilization,
-stopped in global routing, so ``syn/config.mk`` keeps the shared settings
-for the unit. ``doc/known_issues.rst`` describes both units. ``make pnr``
-counts the router's violations and the antenna violations after routing. It
-has no count of its own for unrouted nets.
-
-A unit is proved where the equivalence checker ends with exit 0 within its
-budget of 1,800 s, with the registers of the two netlists free. The
-references of every unit but ``vol_csr`` and ``vol_mon`` hold unknown
-values, from reads that can pass the end of an array or from constants, and
-their proofs let the netlist take any value there. ``vol_seq``, ``vol_dma``
-and ``vol_gram`` were also proved with those values held free (a setting of
-the equivalence run that ``tools/README.rst`` describes). For ``vol_chbuf``
-the checker gave no answer with them free, so its proof rests on the reads
-past the end of its written flags (``cur_written`` and ``next_written``). A
-run of ``vol_chol`` with them free was stopped after 20 minutes without an
-answer. The other units were not run that way. The longest proofs took 24
-minutes (``vol_ingest``) and 15 minutes each (``vol_mf`` and ``vol_llr``).
+A unit or block is proved where the equivalence checker ends with exit 0
+within its budget of 1,800 s, with the registers of the two netlists free and
+the unknown values of the reference held free, so that the netlist must
+agree whatever they hold. The macros, and the blocks in the proof of the
+trellis top, are compared at their pins. Every unit and block was proved but ``vol_llr``, whose proof
+with the unknown values held free gave no answer within its budget of
+1,800 s in two runs (``make pnr-equivalence``). Its netlist was proved with those values taken as
+don't-care in release 1.0. The longest proofs took 22 minutes
+(``vol_ingest``), 13 minutes (``vol_mf``) and 9 minutes
+(``vol_trellis_search``). The trellis top, with both blocks as boxes, took
+seconds.
 
 Every unit shares the floorplan of ``syn/config.mk``: 40% core utilization,
 a placement density of 0.60 and a 2 um macro halo, which is the halo that
 the RAM wrappers count in their shape cost. The settings of single units are
 keyed on the unit name in the same file:
 
-* ``vol_dma`` and ``vol_chol`` place their macros in columns
-  (``syn/layout_macros.tcl``), one at each core edge and the others back to
-  back in pairs, each macro turned so that its pins face the cells. The
-  macros of the platform have every signal pin on one edge, and where the
-  macro placer set a macro's pin edge a few um from the back of its
-  neighbour, the router left violations along that edge. ``vol_dma`` takes
-  35% utilization, so that the core is high enough for its column of five
-  write buffer macros.
+* ``vol_chol`` places its macros in columns (``syn/layout_macros.tcl``), one
+  at each core edge and the others back to back in pairs, each macro turned
+  so that its pins face the cells. The macros of the platform have every
+  signal pin on one edge. Where the macro placer set a pin edge a few um from
+  the back of a neighbour, the router left violations along that edge. A
+  column whose pins face left is moved left until its pins lie halfway
+  between two M5 tracks. With a track on the pins, the router drops its vias
+  onto them and pads the M4 ends into the power straps 24 nm behind them,
+  which left 1,217 violations at one column of ``vol_chol``.
+* ``vol_dma`` places its five write buffer macros in a column at the left
+  core edge and its four read buffer macros on a diagonal across the rest of
+  the core, each in a band of its own, with the nearest pair of M5 power
+  stripes inside the halo in front of its pins. Stacked in a column, the read
+  buffer macros shared one strip in front of their pins with the via stacks
+  of a stripe pair over the rows and with the nets of the ports behind them,
+  which left 26 violations there. Its ports keep off the left edge, and it
+  takes 35% utilization, so that the core is high enough for the write buffer
+  column.
 * ``vol_sweep`` takes 30% utilization, because its 12,584 ports need a
   longer die edge than 40% gives.
+
+``vol_trellis`` holds 48 macros and, at 64 lanes, about 494,000 cells. Laid
+out as one block it did not route (design review R6-1), so it is laid out in
+parts. ``vol_trellis_search`` (the drive and the MAC array with all their
+stores) and ``vol_trellis_array`` (the lanes, the selection, the last depth
+and the final passes) are laid out as blocks of their own, each with an
+abstract of its pins and obstructions and a timing model at each corner. The
+top, synthesized with the two blocks as black boxes, places them side by side
+and routes every net between them. The floorplan of the three is fixed in
+``syn/config.mk`` and the scripts it names:
+
+.. list-table:: Partitioned layout of ``vol_trellis``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Floorplan
+   * - Search block
+     - 288.00 x 587.52 um. The macros stand in six columns in the left
+       200 um, back to back in pairs, each column in two stacks from the
+       bottom and the top so that a band across the middle stays free of
+       macros, with a 5 um halo in front of the pins, the pins of every column
+       that faces left off the M5 tracks, and a placement density of 0.50.
+       Routes up to M7.
+   * - Array block
+     - 207.36 x 587.52 um, no macros. Routes up to M6.
+   * - Top
+     - 541.44 x 622.08 um. The blocks sit on a 17.28 um margin, the search
+       block on the left, with a channel of 11.52 um between them. Routes up
+       to M7 in the margin and the channel around the blocks.
+
+Every pin of a block or the top stands on a slot of its edge, every second
+track of the edge's layers clear of the supply straps, and the blocks and the
+top build their slots from the same list (``syn/layout_pins.tcl``). A pin of
+one block therefore meets the pin that it connects to across the channel,
+and each port of the top meets the pin of the block beside it. Every origin
+and size is a multiple of 5.76 um, the pitch of the supply straps and a
+multiple of every track pitch up to M7. The blocks and the top share the
+rails and the straps on M5 and M6 (``syn/layout_grid.tcl``), a block that
+routes on M7 has straps there too, and the top adds straps on M7 and M8 that
+take the supply pins of each block on the layer above its top layer. After
+the grid step the top checks that its grid reaches every block and cell
+(``syn/layout_grid_check.tcl``). The top skips the IR-drop analysis of the
+final report, because M8 has no resistance in the platform's technology
+file. Each block takes the port delays of ``syn/layout.sdc`` like a unit, and
+the top times the paths between the blocks through their timing models.
 
 The port delays of ``syn/layout.sdc`` count from the clock at one register
 of the unit, because in the 64-lane top the registers on the other side of

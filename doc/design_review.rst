@@ -460,6 +460,29 @@ open until it runs.
        checks at most 7 addresses of the failing job after its write error
        (``bus_error``, ``bus_error_more``, ``faults``). No test holds a
        write response, so the effect bound rests on reading.
+   * - R6-1
+     - high
+     - ``vol_trellis`` did not route as one block at 64 lanes. Its 494,315
+       cells and 48 register file and SRAM macros, whose signal pins all lie
+       on one edge, ended detailed routing with 2,220 violations at the
+       macro pin edges (first layout), and with the macros in columns at the
+       core edges global routing stopped, with 12,956 nets crossing a 116 um
+       strip beside 20 of them (second layout). The stores of the drive and
+       the MAC array and the wide metric buses of the lanes met in one place.
+     - The unit is laid out in two blocks and a top. ``vol_trellis_search``
+       holds the drive and the MAC array with all 48 stores, and
+       ``vol_trellis_array`` the lanes, the selection, the last depth and the
+       final passes, so that the metric buses stay inside one block. The top
+       holds the mode control and places both blocks side by side, and every
+       net between them is routed at the top. The pins of the blocks stand
+       on matching slots across the channel between them. In the search
+       block the macros stand in six columns in the left part of the block,
+       each column in two stacks clear of a middle band, with their pins off
+       the M5 tracks (R6-3). The RTL change is a regrouping of the instances
+       of ``vol_trellis`` into the two new modules, and every test gives the
+       same results as before.
+     - ``make pnr`` and ``make pnr-equivalence`` of both blocks and the top,
+       ``make gate-level-routed``, and every trellis test of ``make test``.
    * - R6-2
      - medium
      - ``vol_dma`` left 26 router violations on M5 along the pin edge of its

@@ -27,36 +27,26 @@ Features not built
        reached. Both rest mainly on the simulation of the same bind modules.
        The packer's strobes, chunk ends and byte counts are proved unbounded.
    * - Layout of the whole block
-     - The block is laid out unit by unit at 64 lanes (``make pnr``). The full
-       design has 2.6 million cells at 256 lanes (``make synth``), far more
-       than the flow takes as one block, and even at 64 lanes ``vol_trellis``
-       alone has 494,315 (``make pnr``). The layout configuration changes the
-       lane count alone, so eight units are laid out as they are at full size.
-       The 256-lane design has four times the lanes of ``vol_trellis``,
+     - The block is laid out unit by unit at 64 lanes (``make pnr``), and
+       ``vol_trellis`` as two blocks and a top. The full design has 2.6
+       million cells at 256 lanes (``make synth``), far more than the flow
+       takes as one block. The layout configuration changes the lane count
+       alone, so eight units are laid out as they are at full size. The
+       256-lane design has four times the lanes of ``vol_trellis``,
        ``vol_sweep`` and ``vol_llr`` and two more levels in each tree that
-       reduces over the lanes, and the layout shows neither the area of those
-       lanes nor the timing of those levels. ``vol_dma`` and ``vol_trellis``
-       are not routed clean (see Missed targets). ``make gate-level`` runs the
-       synthesized netlist of the layout build, and ``make gate-level-routed``
-       runs the routed units stitched into the 64-lane top (see the next
-       entry).
+       reduces over the lanes, and the layout shows neither the area of
+       those lanes nor the timing of those levels. No layout joins the twelve
+       units. ``make gate-level`` runs the synthesized netlist of the layout
+       build, and ``make gate-level-routed`` runs the routed units stitched
+       into the 64-lane top (see the next entry).
    * - Gate-level run of the routed block
-     - In the latest run of ``make gate-level-routed`` (seed 1), eleven units
-       were routed netlists of ``make pnr``: ``vol_csr``, ``vol_mon``,
-       ``vol_seq``, ``vol_dma``, ``vol_ingest``, ``vol_gram``, ``vol_chol``,
-       ``vol_chbuf``, ``vol_mf``, ``vol_llr`` and ``vol_sweep``. Neither
-       layout of ``vol_trellis`` wrote a routed netlist (see Missed targets),
-       so its synthesized netlist from the layout run stood in for it
-       (``GATE_FALLBACK``). The run passed. All 7,459 registers with a reset
-       and all eight control outputs were known at both points after reset
-       release, and the LLRs and status records of the three jobs of
-       ``modes`` were equal to the model, as in the RTL run at the same seed,
-       which ends at the same cycle (1,850). The run took 179 s. Seeds 2 and
-       3 (``GATE_SEED``) passed on the same netlists in 188 and 182 s. A run
-       with all twelve units routed has not been made. The same run with all
-       twelve units synthesized passed too, in 192 s. A unit counts as routed
-       when the flow has written its ``6_final.v``. The run does not read the
-       unit's router violations or slack, which ``make pnr`` reports.
+     - ``make gate-level-routed`` stitches the routed netlists of all twelve
+       units, with the top and both blocks of ``vol_trellis``, into the
+       64-lane top and runs the test ``modes`` on them without timing. It
+       passed at seeds 1 to 3 (``GATE_SEED``). The run does not read the
+       router violations or slack of a unit, which ``make pnr`` reports, and
+       it shows logic and reset behaviour only. A unit counts as routed when
+       the flow has written its ``6_final.v``.
 
 Failing tests
 -------------
@@ -72,22 +62,18 @@ Missed targets
 
    * - Target
      - Best figure
-   * - Router violations in ``vol_trellis``
-     - 2,220 violations after detailed routing in the first layout, at the
-       shared settings of ``syn/config.mk`` (``make pnr``): 845 metal
-       spacings, 414 shorts, 408 end-of-line keep-outs, 304 end-of-line
-       spacings, 139 cut spacings, 101 corner spacings and 9 opens, 1,927 of
-       them on M4. The largest groups lie at pins that the router names as
-       hemmed in by obstructions or supply wires. The route step wrote no
-       routed database, so the unit has no area or slack figures and no
-       routed netlist for ``make pnr-equivalence``. A second layout, with
-       the macros of the drive and MAC stores in columns and 35% core
-       utilization, stopped in global routing. There 21% of the die asked
-       for more wire than detailed routing can fill (up to 287%), and 12,956
-       nets had to cross a strip 116 um wide at the left die edge, which
-       holds 20 of the column macros and has room for 9,123 tracks. These
-       are the two attempts at the unit's layout, and ``syn/config.mk``
-       keeps the shared settings of the first.
+   * - Equivalence of ``vol_llr`` with the unknown reference values held
+       free
+     - No answer within the budget of 1,800 s in two runs of ``make
+       pnr-equivalence``, before and after the a priori bytes of its cost
+       stage were selected by an index as wide as their array. The checker
+       ended with ``INCONCLUSIVE`` and found no relation between the
+       registers of the two netlists. Its reference still names an unknown
+       value at a read whose index has more bits than its array needs and at
+       the empty default of an exclusive choice, which were not located. The
+       routed netlist was proved in release 1.0 with those values taken as
+       don't-care. The other eleven units, both trellis blocks and the
+       trellis top are proved with them held free.
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
      - The Gram unit and the factor ring each take one estimate per 4 cycles
@@ -177,9 +163,9 @@ Weaknesses
        exclusive (``vol_dma``, ``vol_gram``, ``vol_ingest``, ``vol_chol``,
        ``vol_llr``, ``vol_sweep`` and ``vol_seq``). Every proof holds these
        values free and passes only where none of them reaches an output or
-       a register, so the routed netlists do not depend on them. Simulation
-       still gives x there if a later change lets such a read go out of
-       range.
+       a register, so the routed netlists of the proved units and blocks do
+       not depend on them. Simulation still gives x there if a later change
+       lets such a read go out of range.
    * - Timing margin
      - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
        layout estimate, with 2 to 802 ps to spare, and the full design meets it
@@ -279,16 +265,16 @@ Weaknesses
        from A out at the fast corner and times pin A with the other two. At
        every entry of its delay tables the arc left out is no faster than
        the faster of the two, so leaving it out does not make a hold slack
-       through pin A optimistic. One such path was reported by hand on the
-       layout of ``make pnr``: hold through pin A of the single ``XOR2x2``
+       through pin A optimistic. One such path was reported by hand on an
+       earlier layout of ``make pnr``: hold through pin A of the single ``XOR2x2``
        of ``vol_csr`` at the fast corner, met with 77.6 ps. The timer warns
        of no arc from B, and which of the fast library's three arcs from B
-       it times was not checked. The routed netlists hold 1,862 of these
-       cells in ``vol_ingest``, 1,153 in ``vol_llr``, 1,149 in ``vol_mf``,
-       663 in ``vol_chol``, 469 in ``vol_sweep``, 363 in ``vol_gram``, 70 in
-       ``vol_seq``, 53 in ``vol_dma``, 23 in ``vol_mon``, 2 in ``vol_chbuf``
-       and 1 in ``vol_csr``, and the synthesized netlist of ``vol_trellis``
-       holds 1,172 (``make pnr``).
+       it times was not checked. The routed netlists hold 1,170 of these
+       cells in ``vol_ingest``, 1,102 in ``vol_mf``, 1,068 in ``vol_llr``,
+       932 in ``vol_trellis`` (520 in its array block, 410 in its search
+       block and 2 in its top), 696 in ``vol_chol``, 469 in ``vol_sweep``,
+       363 in ``vol_gram``, 70 in ``vol_seq``, 53 in ``vol_dma``, 23 in
+       ``vol_mon`` and 1 in ``vol_csr`` (``make pnr``).
    * - Layer queue of ``vol_llr`` at its grant in linear mode
      - Linear REs take slots of the layer queue of ``vol_llr_out`` under the
        grant of the lane REs, so at most 20 of its 21 slots are held. Its
