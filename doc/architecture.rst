@@ -2293,12 +2293,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - Slack, layout estimate (ps)
      - Slack, ideal clocks (ps)
    * - ``vol_top`` (``make synth``)
-     - 2,641,438
-     - 325,487
+     - 2,638,880
+     - 325,507
      - 159
-     - 446,501
-     - +5
-     - -508
+     - 446,579
+     - +20
+     - -457
    * - ``vol_csr``
      - 8,461
      - 2,315
@@ -2384,15 +2384,16 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - +4
      - -365
 
-The units are from ``make synth-units`` and add up to 329,804 registers and
-159 macros, the macro count of the full design. The full design meets the
-register budget of 350,000 and the macro budget of 160. Apart from the reset
-synchronizer's output, no net of the full design drives more than 1,876 pins
-before buffering, counted through buffers and inverters. Replicated controls
-carry the ``keep`` attribute, so that synthesis does not merge the copies.
-With ideal clocks the latest path of the full design runs through the depth-2
-pivots of ``vol_chol_post``, from ``ie2_q`` to ``v_q``, the path that also
-limits ``vol_chol`` alone.
+The units are from ``make synth-units`` on the version before the reads past
+array ends were padded and the large files split, which was not run again,
+and add up to 329,804 registers and 159 macros, the macro count of the full
+design. The full design of this version meets the register budget of 350,000
+and the macro budget of 160. Apart from the reset synchronizer's output, no
+net of the full design drives more than 1,756 pins before buffering, counted
+through buffers and inverters. Replicated controls carry the ``keep``
+attribute, so that synthesis does not merge the copies. With ideal clocks the
+latest path of the full design runs through the products of the matched
+filter in ``vol_gram_mf``, from ``cp_q`` to ``mul_high_q``.
 
 The issue of the factor ring starts from the registered copy of the next
 slot, which keeps the select of the Gram slots off the paths from the ring

@@ -83,13 +83,16 @@ Missed targets
        target runs at 4.000 cycles/RE (``make test``, ``tb_short_streams``),
        but prep has no rate margin at one estimate per subcarrier, and any
        new gap in the estimate stream would show at once.
-   * - CI time of half an hour, and ten minutes for ``lint``, ``test``
-       and ``elab``
-     - 54 min 17 s for the test command on two processors, of which
-       ``make test`` took 2,235 s and ``make formal`` 875 s (``.ci/run``).
-       The test step runs the testbenches in both simulators and runs the
-       mutants, and the proof ``trellis_ctx_order`` alone took 605 s of the
-       formal step.
+   * - CI time of ten minutes for ``lint``, ``test`` and ``elab``
+     - 27 min 36 s for the test command on two processors that no other
+       job used, while layouts, equivalence proofs and a synthesis ran on the
+       six other processors of the machine, of which ``make test`` took
+       1,105 s and ``make formal`` 478 s (``.ci/run``). The half hour is met
+       there, and the ten minutes for ``lint``, ``test`` and ``elab`` are
+       missed by the test step, which runs the testbenches in both simulators
+       and the mutants. The proof ``trellis_ctx_order`` alone took 285 s of
+       the formal step. An earlier measurement of 54 min 17 s had shared its
+       two processors with other jobs.
 
 Weaknesses
 ----------
@@ -169,17 +172,18 @@ Weaknesses
    * - Timing margin
      - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
        layout estimate, with 2 to 802 ps to spare, and the full design meets it
-       with 5 ps (``make synth-units``, ``make synth``). With ideal clocks and
-       unbuffered wires before repair the worst paths miss: in the full design
-       by 508 ps in the depth-2 pivots of ``vol_chol_post`` (``ie2_q`` to
-       ``v_q``), and in the units alone by 365 ps in ``vol_trellis``, 342 ps in
+       with 20 ps (``make synth-units`` on the previous version, ``make
+       synth``). With ideal clocks and unbuffered wires before repair the worst
+       paths miss: in the full design by 457 ps in the products of the matched
+       filter of ``vol_gram_mf`` (``cp_q`` to ``mul_high_q``), and in the units
+       alone by 365 ps in ``vol_trellis``, 342 ps in
        ``vol_chol``, 297 ps in ``vol_sweep`` (from its input ``res_pass_i`` to
        its output ``lane_o``), 244 ps in ``vol_gram``, 242 ps in ``vol_llr``,
        212 ps in ``vol_mf``, 177 ps in ``vol_ingest``, 146 ps in ``vol_mon``
-       and 117 ps in ``vol_seq``. After routing, the ten units with slack
-       figures (all but ``vol_dma`` and ``vol_trellis``) meet 3,125 ps at the
-       slow corner, with 208 ps or more to spare (``make pnr``, table in
-       ``doc/architecture.rst``), so these figures are not a timing verdict.
+       and 117 ps in ``vol_seq``. After routing, every unit and trellis block
+       meets 3,125 ps at the slow corner, with 208 ps or more to spare
+       (``make pnr``, table in ``doc/architecture.rst``), so these figures are
+       not a timing verdict.
    * - Logic after a macro read in the sweep
      - The sweep builds the level tables of a lane slot from the read data of
        its line and slice stores in the same cycle, which breaks the rule
@@ -255,7 +259,7 @@ Weaknesses
        ``make formal`` on the shared machine at a load average of 14 to 46 it
        passed after 56 min 48 s, more than half of it in reading the design.
        On a machine as loaded it can end as a time-out, which fails ``make
-       formal``. In the two-processor ``.ci/run`` measurement it took 644 s.
+       formal``. In the two-processor ``.ci/run`` measurement it took 285 s.
    * - Arc of XOR2 and XNOR2 left out at the fast corner
      - The fast-corner library of the platform gives ``XOR2x1``,
        ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` an unconditional timing arc
