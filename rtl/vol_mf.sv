@@ -69,11 +69,6 @@ module vol_mf
   // Factor entry index
   // ---------------------------------------------------------------------------
 
-  // Offset of l(row, col) in the packed lower triangle, depths counted from 0
-  function automatic int unsigned off_index(int unsigned row, int unsigned col);
-    return row * (row - 1) / 2 + col;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Factor read per RE
   // ---------------------------------------------------------------------------

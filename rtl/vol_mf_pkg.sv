@@ -48,4 +48,9 @@ package vol_mf_pkg;
     logic [Mcq2W-1:0] mcq2;
   } vol_mf_factors_t;
 
+  // Offset of l(row, col) in the packed lower triangle, depths counted from 0
+  function automatic int unsigned off_index(int unsigned row, int unsigned col);
+    return row * (row - 1) / 2 + col;
+  endfunction
+
 endpackage

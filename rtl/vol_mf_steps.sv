@@ -48,11 +48,6 @@ module vol_mf_steps
   // Arithmetic helpers
   // ---------------------------------------------------------------------------
 
-  // Offset of l(row, col) in the packed lower triangle, depths counted from 0
-  function automatic int unsigned off_index(int unsigned row, int unsigned col);
-    return row * (row - 1) / 2 + col;
-  endfunction
-
   function automatic logic signed [ScaleW-1:0] sat_signed(logic signed [ScaleW-1:0] value,
                                                           int unsigned width);
     logic signed [ScaleW-1:0] top;

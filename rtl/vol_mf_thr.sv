@@ -2,6 +2,7 @@
 
 module vol_mf_thr
   import vol_pkg::*;
+  import vol_mf_pkg::*;
 #(
     // The sizes of this unit do not depend on the configuration
     // verilator lint_off UNUSEDPARAM
@@ -28,11 +29,6 @@ module vol_mf_thr
   localparam int unsigned ResSumW = RoundW + 1;
   localparam int unsigned SquareW = 2 * ResW;
   localparam int unsigned QuadSumW = MetricW + 2;
-
-  // Offset of l(row, col) in the packed lower triangle, depths counted from 0
-  function automatic int unsigned off_index(int unsigned row, int unsigned col);
-    return row * (row - 1) / 2 + col;
-  endfunction
 
   function automatic logic signed [ResSumW-1:0] sat_signed(logic signed [ResSumW-1:0] value,
                                                            int unsigned width);
