@@ -285,6 +285,14 @@ Weaknesses
        assertions check this in every top-level run (``make test``), but no
        test holds the write channel off for long during a linear job, so no
        run drives the queue to its grant in linear mode.
+   * - Signed fields of a type parameter in Verilator
+     - Verilator 5.052 dropped ``$signed`` on a field of a packed struct that
+       a module took as a type parameter, so ``tb_chol`` failed in Verilator
+       and passed in the simulator while the factor ring was being split into
+       files. The submodules of ``vol_chol_ring`` therefore take named-width
+       arrays, and the matched-filter types live in ``vol_mf_pkg``. A later
+       module that does signed arithmetic on such a field can meet the same
+       fault, which only a test in both simulators shows.
    * - Saturation of the cumulative counters
      - The 32-bit counters saturate at 0xFFFFFFFF. That takes 2^32 events,
        so no test reaches it, and the saturation rests on reading
