@@ -2072,6 +2072,15 @@ step reads one word of each store, and a step can be taken in every cycle, so
 each store must deliver a step's whole word in one read. The cost store
 (64 x 640) is read this way at every step and fills its 64-deep macros.
 
+The depths of the stores follow the most layers of the build
+(``MaxLayers``). The two orderings of a pair share all but their last two
+depths, so ``NT`` orderings take ``NT^2/2 + NT`` steps, of which all but the
+``NT`` last-depth steps leave survivor sets. ``vol_trellis_pkg`` derives the
+step count, the set count and the widths of their addresses from
+``MaxLayers`` (12 steps and 8 sets at four layers), and the set, target and
+head stores take their depths from these counts and the cost store from
+``MaxLayers``.
+
 The target store keeps the target ``c`` of each step's own ordering and
 depth (56 bits), the two steps of a pair in one word at ``8 * context +
 pair``, the address of the pivots. At the start the drive picks the step
