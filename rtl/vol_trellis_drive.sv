@@ -80,19 +80,6 @@ module vol_trellis_drive
     logic [TrPassW-1:0] pass_last;
   } cand_t;
 
-  // Pass of the step under way, as the pass stages take it
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic [TrPassW-1:0] pass;
-    vol_tr_step_t info;
-    vol_tr_meta_t meta;
-    logic [2:0] slots_log2;
-    logic [4:0] pd;
-    logic purge_en;
-    logic [MetricW-1:0] threshold;
-  } token_t;
-
   // ---------------------------------------------------------------------------
   // Shape helpers
   // ---------------------------------------------------------------------------
@@ -213,7 +200,7 @@ module vol_trellis_drive
   // ---------------------------------------------------------------------------
 
   logic a_valid_q;
-  token_t a_q;
+  vol_tr_token_t a_q;
   logic [TrPassW-1:0] a_pass_last_q;
   logic a_pass_end;
   logic choose;
@@ -228,7 +215,7 @@ module vol_trellis_drive
   cand_t pick;
   logic cand_valid_q;
   cand_t cand_q;
-  token_t cand_token;
+  vol_tr_token_t cand_token;
   logic take;
   logic next_last_end;
   vol_mod_e next_modulation;

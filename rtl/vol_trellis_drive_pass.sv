@@ -42,26 +42,6 @@ module vol_trellis_drive_pass
 
   typedef logic [1:0][MaxLevels-1:0][MetricW-1:0] cost_t;
 
-  // Pass through the stages
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic [TrPassW-1:0] pass;
-    vol_tr_step_t info;
-    vol_tr_meta_t meta;
-    logic [2:0] slots_log2;
-    logic [4:0] pd;
-    logic purge_en;
-    logic [MetricW-1:0] threshold;
-  } token_t;
-
-  // Slot of the step under way, as the lanes take it
-  typedef struct packed {
-    logic present;
-    logic [MetricW-1:0] metric;
-    logic [1:0][ProdW-1:0] part;
-  } slot_t;
-
   // Lane position of the pass under way
   typedef struct packed {
     logic in_range;
@@ -109,7 +89,7 @@ module vol_trellis_drive_pass
     return pos;
   endfunction
 
-  token_t step;
+  vol_tr_token_t step;
 
   assign step = '{
           first: step_first_i,
@@ -128,7 +108,7 @@ module vol_trellis_drive_pass
   // ---------------------------------------------------------------------------
 
   logic b_valid_q;
-  token_t b_q;
+  vol_tr_token_t b_q;
   logic [1:0][LW-1:0] head_buf_q;
   logic [1:0][1:0][CW-1:0] target_buf_q;
   logic target_pick_q;
@@ -158,13 +138,13 @@ module vol_trellis_drive_pass
   // ---------------------------------------------------------------------------
 
   logic c_valid_q;
-  token_t c_q;
+  vol_tr_token_t c_q;
   (* keep *) logic [LoadCopies-1:0] load_q;
   (* keep *) place_t [Groups-1:0] place_q;
   logic [MaxLevels-1:0][ProdW-1:0] ltab_q;
   logic [1:0][CW-1:0] target_q;
   cost_t cost_q;
-  slot_t [TrSlots-1:0] slot_q;
+  vol_tr_slot_t [TrSlots-1:0] slot_q;
   lane_pos_t [Lanes-1:0] pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -247,10 +227,10 @@ module vol_trellis_drive_pass
   // Stage D: lane inputs and pass headers, registered in the lanes
   // ---------------------------------------------------------------------------
 
-  logic   d_valid_q;
+  logic d_valid_q;
   // The pass index and step table of a pass stop here
   // verilator lint_off UNUSEDSIGNAL
-  token_t d_q;
+  vol_tr_token_t d_q;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,8 +247,8 @@ module vol_trellis_drive_pass
 
   // Pick every lane's slot
   always_comb begin
-    slot_t slot;
-    logic  present;
+    vol_tr_slot_t slot;
+    logic present;
     for (int lane = 0; lane < Lanes; lane++) begin
       slot = slot_q[pos_q[lane].slot];
       present = pos_q[lane].in_range && slot.present;

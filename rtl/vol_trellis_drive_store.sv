@@ -52,13 +52,6 @@ module vol_trellis_drive_store
   typedef logic [1:0][1:0][CW-1:0] pair_target_t;
   typedef pair_target_t [Pairs-1:0] re_target_t;
 
-  // Survivor slot without part 2
-  typedef struct packed {
-    logic present;
-    logic [MetricW-1:0] metric;
-    logic [1:0][ProdW-1:0] part;
-  } slot_t;
-
   // Part 2 of a set
   typedef logic [TrSlots-1:0][1:0][ProdW-1:0] set_part2_t;
 
@@ -82,7 +75,7 @@ module vol_trellis_drive_store
   logic read_first_q;
   logic read_set_q;
   logic read_part2_q;
-  slot_t [TrSlots-1:0] set_rdata;
+  vol_tr_slot_t [TrSlots-1:0] set_rdata;
   set_part2_t part2_rdata;
 
   // Register the read enables, which fan out to every macro of the memories
@@ -174,7 +167,7 @@ module vol_trellis_drive_store
   );
 
   // Survivor sets without part 2
-  slot_t [TrSlots-1:0] set_wdata;
+  vol_tr_slot_t [TrSlots-1:0] set_wdata;
   set_part2_t part2_wdata;
 
   always_comb begin

@@ -72,6 +72,26 @@ package vol_trellis_pkg;
 
   typedef vol_tr_lane_slot_t [TrSlots-1:0] vol_tr_lane_set_t;
 
+  // Survivor slot without part 2, as the set store keeps it and a pass reads it
+  typedef struct packed {
+    logic present;
+    logic [MetricW-1:0] metric;
+    logic [1:0][ProdW-1:0] part;
+  } vol_tr_slot_t;
+
+  // Pass of a step through the stages of the drive
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [TrPassW-1:0] pass;
+    vol_tr_step_t info;
+    vol_tr_meta_t meta;
+    logic [2:0] slots_log2;
+    logic [4:0] pd;
+    logic purge_en;
+    logic [MetricW-1:0] threshold;
+  } vol_tr_token_t;
+
   // Layer at a depth of an ordering
   function automatic logic [LayerW-1:0] order_layer(logic [2:0] nt, logic [OrderW-1:0] order,
                                                     logic [1:0] depth);
