@@ -57,6 +57,8 @@ lint-verilator:
 	$(VERILATOR_LINT) lint/verilator.vlt -f $(RTL_F) --top-module vol_top
 	@echo "lint: Verilator on the layout build"
 	$(VERILATOR_LINT) lint/verilator.vlt -f $(LAYOUT_F) --top-module vol_top_layout
+	@echo "lint: Verilator on the layout build without assertions, for synchronous uses of the reset"
+	$(VERILATOR) --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET -DSYNTHESIS -f $(LAYOUT_F) --top-module vol_top_layout
 
 lint-slang:
 	@echo "lint: slang on the full build"
