@@ -2165,9 +2165,20 @@ For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
     delta = min over levels j whose bit b is 1 of min[j]
             - min over levels j whose bit b is 0 of min[j]
     x     = rnd(delta * K_out, 18)
-    x     = x - la_b                                  when APRIORI_EN = 1
+    x     = x - la_b                when APRIORI_EN = 1 and carry < 2^20 - 1
     x     = sign(x) (|x| >> CLIP_SHIFT)               when the RE is clipped
     llr   = 0 when layer l is erased, else min(max(x, -127), 127)
+
+where ``carry`` is the minimum of the bit value that ``la_b`` disfavours: the
+bit-1 minimum when ``la_b > 0`` and the bit-0 minimum when ``la_b < 0``
+(nothing is subtracted when ``la_b = 0``). That minimum holds the bit's own
+prior cost ``w_b``, which every candidate of that bit value carries, so in
+max-log it cancels against ``la_b``. A minimum at the metric ceiling can have
+lost part of ``w_b`` to saturation, for example when every channel term
+saturates under a clamped noise level, and subtracting ``la_b`` would then
+return the negation of the decoder's own belief. Skipping the subtraction
+there keeps every output independent of the bit's own a priori LLR in all
+three modes, and changes no output whose carrying minimum is below the ceiling.
 
 The sweep and the trellis search deliver the final passes of one RE before
 any final pass of the next RE, in the order in which the REs left the cost
