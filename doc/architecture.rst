@@ -233,7 +233,9 @@ depends on the job's shape only.
    * - Mode
      - ``L``
    * - Exact, ``NT`` of 1 or 2
-     - 4
+     - ``max(4, NT^2 * passes)``, where ``passes`` is the passes of one
+       depth (Exact mode): 1 at 256 lanes, and at 64 lanes 2 at 64-QAM and
+       4 at 256-QAM
    * - Linear
      - 4
    * - Trellis
@@ -282,7 +284,9 @@ Trellis search), which costs passes only when ``P`` is not a power of two.
      - 4
 
 For example, (U, P) = (4, 4) at 4x4 16-QAM and U = P = 1 at 4x4 256-QAM both
-give ``L = 12``.
+give ``L = 12``. At 256 lanes a four-layer RE holds its search context for
+about 200 cycles, so a stream at ``L = 12`` runs at about 12.5 cycles per RE,
+set by the 16 contexts.
 
 The trellis drive issues one pass per cycle, so at ``L = 12`` it has no spare
 cycle. Among the steps whose parents are stored, it takes the lowest depth
@@ -370,10 +374,10 @@ Timing rules
 
 Tokens follow a slot counter. After a token is accepted, the next one is
 offered ``L`` cycles later at the earliest, where ``L`` is the slot of the
-accepted token's job. As long as ``vol_ingest`` accepts every token at once
-and the reads are ahead, tokens are exactly ``L`` cycles apart, also from one
-group or job to the next, and the detection of a job takes
-``NSC * NSYM * L`` cycles.
+accepted token's job. As long as ``vol_ingest`` accepts every token at once,
+which in trellis mode needs a free search context, and the reads are ahead,
+tokens are exactly ``L`` cycles apart, also from one group or job to the
+next, and the detection of a job takes ``NSC * NSYM * L`` cycles.
 
 The chunk commands run ahead of the tokens to hide the read latency. A chunk
 is started only when at most 96 REs, its own included, have their commands

@@ -69,7 +69,7 @@ below.
      - Use
    * - ``Cfg``
      - ``VolCfgDefault``
-     - Build sizes of ``vol_cfg_t``. The default has 256 metric lanes. The layout build (``vol_top_layout``) uses ``VolCfgLayout``, which has 64 lanes and gives the same results, with longer RE slots in some trellis shapes. The other fields must keep their default values.
+     - Build sizes of ``vol_cfg_t``. The default has 256 metric lanes. The layout build (``vol_top_layout``) uses ``VolCfgLayout``, which has 64 lanes and gives the same results, with longer RE times in trellis shapes and in exact mode at 64-QAM and 256-QAM. The other fields must keep their default values.
    * - ``apb_req_t``, ``apb_rsp_t``
      - ``vol_apb_req_t``, ``vol_apb_rsp_t``
      - APB4 structs. Another type must have fields of the same names and widths.
@@ -252,6 +252,7 @@ request order. The block keeps up to 16 read bursts and up to 8 write bursts
 outstanding. A valid signal stays asserted, with its payload unchanged, until
 the handshake. The block takes read beats by count and checks ``r_last`` only
 in its assertions, so the slave must assert ``r_last`` on the last beat.
+Where the bursts of a stream begin and end within these rules is free.
 
 The data of a write burst does not wait for the burst's address handshake.
 The block queues a burst's address and data together, once every beat of the
@@ -857,7 +858,7 @@ job alone, and the job keeps its normal schedule:
 * A read error takes effect in the second cycle after the handshake of the failing beat. A write error takes effect in the second to the 17th cycle after the handshake of the failing response, as the table below gives.
 * From then on the job issues no further bursts. A burst that was already queued still presents its address. The beats of such a write burst carry all-zero strobes, except a beat that is already presented on W when the error takes effect, which keeps its strobes until it is accepted.
 * Its outstanding read data and write responses are collected and discarded.
-* Its remaining input is replaced by zeros, and its REs are processed but their LLRs are not written. LLRs written before the error stay in memory.
+* From then on every record of the job that the memory master hands on is zero, also one whose beats had already arrived, so the event counts of its status record depend on the read timing. Its REs are processed but their LLRs are not written. LLRs written before the error stay in memory.
 * It ends at its normal time with READ_ERR or WRITE_ERR, and the status record is still written with that code and the poisoned event flag for a read error.
 
 Any other job in flight continues unaffected.
@@ -891,6 +892,10 @@ most two cycles in a row and then has room for at least two.
        cycle in which a read or write error takes effect
      - 2
      - Depth of the address queue.
+   * - Read burst addresses that the failing job presents in or after the
+       cycle in which a read or write error takes effect
+     - 2
+     - Depth of the read address queue.
 
 The job's status write presents its address in every case, and it is not
 counted in the table.
@@ -1057,9 +1062,10 @@ example).
 ``CYCLES`` counts the clock cycles from the cycle in which the job starts to
 the cycle in which its last LLR beat is handed to the memory master.
 It is therefore independent of write-response latency and of dropped writes.
-With the same read timing it depends only on the job's shape, and a job with
-a bus error reports the same value as the same job without one. A malformed
-job reports 0.
+For a job that starts with the block idle it depends only on the job's shape
+and the read timing, and a job with a bus error reports the same value as the
+same job without one. In a stream it also counts the wait for earlier jobs.
+A malformed job reports 0.
 
 Memory access order
 -------------------
