@@ -284,9 +284,13 @@ Trellis search), which costs passes only when ``P`` is not a power of two.
      - 4
 
 For example, (U, P) = (4, 4) at 4x4 16-QAM and U = P = 1 at 4x4 256-QAM both
-give ``L = 12``. At 256 lanes a four-layer RE holds its search context for
-about 200 cycles, so a stream at ``L = 12`` runs at about 12.5 cycles per RE,
-set by the 16 contexts.
+give ``L = 12``. At 256 lanes a four-layer RE can hold its search context
+for about 200 cycles, so a stream at ``L = 12`` can run at about 12.5 cycles
+per RE, set by the 16 contexts. ``make test`` (``tb_trellis_throughput``)
+measures 12.500 cycles per RE in long streams of both shapes, and of U = P = 1
+at 4x4 64-QAM, at NSYM 2 with one estimate per subcarrier and no purge, and
+12.000 in the use-case-2 stream at NSYM 1 with one estimate per two
+subcarriers and the purge on.
 
 The trellis drive issues one pass per cycle, so at ``L = 12`` it has no spare
 cycle. Among the steps whose parents are stored, it takes the lowest depth

@@ -292,19 +292,21 @@
   // ---------------------------------------------------------------------------
 
   // Push a stream of one trellis shape, and give the cycles from the first push to the last
-  // interrupt and between the last LLR writes of the first and last jobs
+  // interrupt, between the last LLR writes of the first and last jobs, and between those of the
+  // second and the second-to-last jobs (settled, 0 for fewer than four jobs)
   task automatic run_trellis_stream(input int count, input int nt, input int modulation,
-                                    input int u, input int p, input int nsc, input int nsym,
-                                    output longint unsigned total, output longint unsigned steady,
-                                    output int slot);
+                                    input int u, input int p, input bit purge, input int density,
+                                    input int nsc, input int nsym, output longint unsigned total,
+                                    output longint unsigned steady,
+                                    output longint unsigned settled, output int slot);
     /*verilator no_inline_task*/
     longint unsigned start;
     int first_status;
     longint unsigned last_write[$];
     vol_tb_job jobs[$];
     for (int i = 0; i < count; i++) begin
-      vol_tb_job job = gen.trellis_job(nt, modulation, u, p, 1, nsc, nsym);
-      job.shape = (job.shape & ~32'h0003_0070) | (4 << 4) | (1 << 16);
+      vol_tb_job job = gen.trellis_job(nt, modulation, u, p, purge, nsc, nsym);
+      job.shape = (job.shape & ~32'h0003_0070) | (4 << 4) | (density << 16);
       job.decode();
       gen.place(job);
       gen.fill(job);
@@ -316,8 +318,9 @@
     start = cycle;
     foreach (jobs[i]) submit(jobs[i]);
     wait_jobs();
-    total  = 0;
-    steady = 0;
+    total   = 0;
+    steady  = 0;
+    settled = 0;
     if (hung) return;
     total = irq_after_status - start;
     check_pending();
@@ -329,16 +332,19 @@
                jobs[i].cycles);
     end
     steady = last_write[count-1] - last_write[0];
+    if (count >= 4) settled = last_write[count-2] - last_write[1];
   endtask
 
   task automatic test_trellis_throughput();
     /*verilator no_inline_task*/
     longint unsigned total;
     longint unsigned steady;
+    longint unsigned settled;
     int slot;
     int shapes[2] = '{2, 3};
     real per_re;
     real steady_re;
+    real settled_re;
     group = "tb_trellis_throughput";
     trellis_lanes();
     $display("[%0d] trellis throughput with a fixed 100-cycle memory latency", cycle);
@@ -347,20 +353,21 @@
     start_block();
 
     // Measure use case 2 against its target
-    run_trellis_stream(16, 4, 1, 4, 4, 48, 1, total, steady, slot);
+    run_trellis_stream(16, 4, 1, 4, 4, 1, 1, 48, 1, total, steady, settled, slot);
     if (hung) return;
     per_re = real'(total) / real'(16 * 48);
     steady_re = real'(steady) / real'(15 * 48);
+    settled_re = real'(settled) / real'(13 * 48);
     $display(
-        "make test, tb_trellis_throughput: 4x4 16-QAM (U,V,P) = (4,4,4), 16 jobs of 48 REs back to back: %0d cycles, %.3f cycles/RE (target 16, slot %0d), %.3f between last LLR writes",
-        total, per_re, slot, steady_re);
+        "make test, tb_trellis_throughput: 4x4 16-QAM (U,V,P) = (4,4,4), 16 jobs of 48 REs back to back: %0d cycles, %.3f cycles/RE (target 16, slot %0d), %.3f between last LLR writes, %.3f settled",
+        total, per_re, slot, steady_re, settled_re);
     check(group, per_re <= 16.0, $sformatf("use case 2 stream takes %.3f cycles/RE", per_re));
     check(group, steady_re <= real'(slot), $sformatf(
           "use case 2 stream takes %.3f cycles/RE between last LLR writes, slot %0d", steady_re, slot));
 
     // Measure U = P = 1 at four layers against the slot rule
     foreach (shapes[i]) begin
-      run_trellis_stream(3, 4, shapes[i], 1, 1, 48, 1, total, steady, slot);
+      run_trellis_stream(3, 4, shapes[i], 1, 1, 1, 1, 48, 1, total, steady, settled, slot);
       if (hung) return;
       per_re = real'(total) / real'(3 * 48);
       steady_re = real'(steady) / real'(2 * 48);
@@ -374,5 +381,21 @@
             slot
             ));
     end
+
+    // Measure the settled rate of longer streams with one estimate per subcarrier and no purge
+    foreach (shapes[i]) begin
+      run_trellis_stream(9, 4, shapes[i], 1, 1, 0, 0, 48, 2, total, steady, settled, slot);
+      if (hung) return;
+      settled_re = real'(settled) / real'(6 * 96);
+      $display(
+          "make test, tb_trellis_throughput: 4x4 %0d-QAM U = P = 1, 9 jobs of NSC 48 and NSYM 2, one estimate per subcarrier, no purge: %.3f cycles/RE settled (slot %0d)",
+          4 << (2 * shapes[i]), settled_re, slot);
+    end
+    run_trellis_stream(9, 4, 1, 4, 4, 0, 0, 48, 2, total, steady, settled, slot);
+    if (hung) return;
+    settled_re = real'(settled) / real'(6 * 96);
+    $display(
+        "make test, tb_trellis_throughput: 4x4 16-QAM (U,V,P) = (4,4,4), 9 jobs of NSC 48 and NSYM 2, one estimate per subcarrier, no purge: %.3f cycles/RE settled (slot %0d)",
+        settled_re, slot);
     expect_irq(4'h1);
   endtask
