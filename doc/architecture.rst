@@ -3074,7 +3074,9 @@ The port delays of ``syn/layout.sdc`` count from the clock at one register
 of the unit, because in the 64-lane top the registers on the other side of
 each port hang on the same balanced clock tree. Counted from the clock port,
 every input would need hold buffers for the whole insertion delay of the
-unit's own clock tree.
+unit's own clock tree. The minimum delays of the two sides meet: an input may
+change at the clock and an output holds for 25 ps after it, so a path between
+two units meets hold with up to 25 ps of skew between their registers.
 
 Departures from the plan
 ------------------------
