@@ -317,6 +317,7 @@ module vol_llr_out
   logic [1:0][3:0][1:0][3:0][MetricW-1:0] quarter_min_q;  // [axis][axis bit][bit value][quarter]
   logic [1:0][3:0][1:0][MetricW-1:0] bit_min_q;  // [axis][axis bit][bit value]
   logic signed [1:0][3:0][MinDiffW-1:0] delta_q;
+  logic [1:0][1:0][3:0] subtract_q;  // [stage][axis][axis bit], beside delta_q and part_q
   logic signed [1:0][3:0][1:0][PartW-1:0] part_q;  // [axis][axis bit][hi/lo]
   logic signed [1:0][3:0][ValueW-1:0] value_q;
 
@@ -373,6 +374,19 @@ module vol_llr_out
     end
   end
 
+  // Keep the a priori byte only while the minimum of the value that it disfavours
+  // is below the ceiling. That minimum carries the bit's own prior cost, which
+  // saturation can cut short at the ceiling.
+  always_ff @(posedge clk_i) begin
+    logic [MetricW-1:0] carry;
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        carry = bit_info_q[1].la[2*m+axis][LlrW-1] ? bit_min_q[axis][m][0] : bit_min_q[axis][m][1];
+        subtract_q[0][axis][m] <= (carry != MetricMax);
+      end
+    end
+  end
+
   // Multiply by K_out in two halves
   always_ff @(posedge clk_i) begin
     logic signed [MinDiffW-1:0] delta;
@@ -385,15 +399,18 @@ module vol_llr_out
         part_q[axis][m][0] <= $signed({1'b0, delta[DeltaLowW-1:0]}) * gain;
       end
     end
+    subtract_q[1] <= subtract_q[0];
   end
 
-  // Round by 18 bits and subtract the a priori byte in the same sum
+  // Round by 18 bits and subtract the kept a priori byte in the same sum
   always_ff @(posedge clk_i) begin
+    logic signed [LlrW-1:0] la;
     logic signed [SumW-1:0] sum;
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
-        sum = (SumW'($signed(part_q[axis][m][1])) <<< DeltaLowW) + SumW'($signed(part_q[axis][m][0])
-            ) + SumW'(1 << 17) - (SumW'($signed(bit_info_q[3].la[2*m+axis])) <<< 18);
+        la = subtract_q[1][axis][m] ? bit_info_q[3].la[2*m+axis] : '0;
+        sum = (SumW'($signed(part_q[axis][m][1])) <<< DeltaLowW) +
+            SumW'($signed(part_q[axis][m][0])) + SumW'(1 << 17) - (SumW'(la) <<< 18);
         value_q[axis][m] <= ValueW'(sum >>> 18);
       end
     end
@@ -691,6 +708,16 @@ module vol_llr_out
                        bit_valid_q[1] && m <= int'(bit_info_q[1].modulation)
                        |-> least_either[axis][m] == least_either[axis][0])
       else $error("vol_llr_out: bit minima of axis %0d bit %0d miss a level", axis, m);
+    end
+  end
+
+  // A bit whose a priori byte is dropped never leans against that byte
+  for (genvar axis = 0; axis < 2; axis++) begin : g_drop_axis
+    for (genvar m = 0; m < 4; m++) begin : g_drop_bit
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       bit_valid_q[2] && !subtract_q[0][axis][m] && delta_q[axis][m] != '0
+                       |-> delta_q[axis][m][MinDiffW-1] == bit_info_q[2].la[2*m+axis][LlrW-1])
+      else $error("vol_llr_out: axis %0d bit %0d kept no a priori byte off the ceiling", axis, m);
     end
   end
 
