@@ -2179,6 +2179,9 @@ saturates under a clamped noise level, and subtracting ``la_b`` would then
 return the negation of the decoder's own belief. Skipping the subtraction
 there keeps every output independent of the bit's own a priori LLR in all
 three modes, and changes no output whose carrying minimum is below the ceiling.
+``vol_llr_out`` compares the carrying minimum with the ceiling in the stage
+that forms ``delta`` and carries one flag per bit beside it to the rounding
+sum, so the rule adds no cycle.
 
 The sweep and the trellis search deliver the final passes of one RE before
 any final pass of the next RE, in the order in which the REs left the cost
