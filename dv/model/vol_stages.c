@@ -770,8 +770,13 @@ void vol_llr_minima(int mod, const int64_t min[2][VOL_MAX_LEVELS], int64_t kout,
       }
     }
     x = vol_rnd((min1 - min0) * kout, 18);
-    if (apriori_en && la_layer) {
-      x -= la_layer[b];
+
+    /* Subtract the prior only where its own cost survived saturation */
+    if (apriori_en && la_layer && la_layer[b] != 0) {
+      int64_t carry = la_layer[b] > 0 ? min1 : min0;
+      if (carry < VOL_METRIC_MAX) {
+        x -= la_layer[b];
+      }
     }
     if (clipped) {
       x = x < 0 ? -((-x) >> clip_shift) : x >> clip_shift;
