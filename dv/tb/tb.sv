@@ -288,6 +288,7 @@ module tb
   task automatic set_mem_random(input int ready_percent = 70, input int latency_max = 40);
     /*verilator no_inline_task*/
     mem_cfg.fixed = 0;
+    mem_cfg.write_latency = 0;
     mem_cfg.ready_percent = ready_percent;
     mem_cfg.valid_percent = ready_percent;
     mem_cfg.latency_min = 2;
@@ -302,6 +303,7 @@ module tb
     /*verilator no_inline_task*/
     mem_cfg.fixed = 1;
     mem_cfg.fixed_latency = latency;
+    mem_cfg.write_latency = 0;
     mem_cfg.write_extra_min = 0;
     mem_cfg.write_extra_max = 0;
     mem_cfg.b_percent = 0;
@@ -2162,6 +2164,8 @@ module tb
   `include "dv/tb/tb_linear.svh"
   `include "dv/tb/tb_whiten.svh"
   `include "dv/tb/tb_dense.svh"
+  `include "dv/tb/tb_prior_ceiling.svh"
+  `include "dv/tb/tb_job_end.svh"
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -2213,7 +2217,10 @@ module tb
         "whiten",
         "dense",
         "recoveries_wide",
-        "modes"
+        "modes",
+        "prior_ceiling",
+        "end_order",
+        "mode_history"
     };
     string padded = {test_list, ","};
     int start = 0;
@@ -2278,6 +2285,9 @@ module tb
     if (selected("dense")) test_dense(4 * job_count);
     if (selected("recoveries_wide")) test_recoveries_wide();
     if (selected("modes")) test_modes();
+    if (selected("prior_ceiling")) test_prior_ceiling();
+    if (selected("end_order")) test_end_order();
+    if (selected("mode_history")) test_mode_history();
 
     group = "tb_bus_model";
     check(group, protocol_errors == 0, $sformatf(

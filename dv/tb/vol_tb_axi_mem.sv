@@ -170,6 +170,8 @@ module vol_tb_axi_mem
           st_err.fire_cycle = cycle;
         end
         resp.due = cycle + latency();
+        if (mem_cfg.fixed && mem_cfg.write_latency != 0)
+          resp.due = cycle + 64'(mem_cfg.write_latency);
         if (mem_cfg.write_extra_max > 0) begin
           int unsigned extra;
           extra = rng.next() % (mem_cfg.write_extra_max - mem_cfg.write_extra_min + 1);

@@ -156,6 +156,7 @@ package vol_tb_pkg;
   typedef struct {
     bit fixed;  // fixed latency, no backpressure
     int unsigned fixed_latency;
+    int unsigned write_latency;  // write responses in fixed mode, 0 to take fixed_latency
     int unsigned latency_min;
     int unsigned latency_max;
     int unsigned ready_percent;  // chance of each ready per cycle
@@ -192,6 +193,7 @@ package vol_tb_pkg;
   vol_tb_mem_cfg_t mem_cfg = '{
       fixed: 0,
       fixed_latency: 100,
+      write_latency: 0,
       latency_min: 2,
       latency_max: 40,
       ready_percent: 70,
