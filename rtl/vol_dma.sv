@@ -20,6 +20,9 @@ module vol_dma
     input logic wr_valid_i,
     output logic wr_ready_o,
     input vol_wr_cmd_t wr_i,
+    input logic stat_valid_i,
+    output logic stat_ready_o,
+    input vol_wr_cmd_t stat_i,
     input logic beat_valid_i,
     output logic beat_ready_o,
     input vol_wr_beat_t beat_i,
@@ -102,6 +105,9 @@ module vol_dma
       .wr_valid_i  (wr_valid_i),
       .wr_ready_o  (wr_ready_o),
       .wr_i        (wr_i),
+      .stat_valid_i(stat_valid_i),
+      .stat_ready_o(stat_ready_o),
+      .stat_i      (stat_i),
       .beat_valid_i(beat_valid_i),
       .beat_ready_o(beat_ready_o),
       .beat_i      (beat_i),
@@ -368,10 +374,8 @@ module vol_dma
   logic [JobSeqW:0] cmd_shadow_q[2][ShadowDepth];
   int unsigned cmd_shadow_wr_q[2];
   int unsigned cmd_shadow_rd_q[2];
-  logic cmd_kind_in;
   logic cmd_kind_out;
 
-  assign cmd_kind_in  = wr_i.kind == WrStatus;
   assign cmd_kind_out = done_kind == WrStatus;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,10 +384,12 @@ module vol_dma
       cmd_shadow_rd_q <= '{0, 0};
     end else begin
       if (wr_valid_i && wr_ready_o) begin
-        cmd_shadow_q[cmd_kind_in][ShadowPtrW'(cmd_shadow_wr_q[cmd_kind_in])] <= {
-          cmd_kind_in, wr_i.jseq
-        };
-        cmd_shadow_wr_q[cmd_kind_in] <= cmd_shadow_wr_q[cmd_kind_in] + 1;
+        cmd_shadow_q[0][ShadowPtrW'(cmd_shadow_wr_q[0])] <= {1'b0, wr_i.jseq};
+        cmd_shadow_wr_q[0] <= cmd_shadow_wr_q[0] + 1;
+      end
+      if (stat_valid_i && stat_ready_o) begin
+        cmd_shadow_q[1][ShadowPtrW'(cmd_shadow_wr_q[1])] <= {1'b1, stat_i.jseq};
+        cmd_shadow_wr_q[1] <= cmd_shadow_wr_q[1] + 1;
       end
       if (wr_evt_valid && done_cmd) begin
         cmd_shadow_rd_q[cmd_kind_out] <= cmd_shadow_rd_q[cmd_kind_out] + 1;
@@ -401,6 +407,21 @@ module vol_dma
                    cmd_shadow_wr_q[0] - cmd_shadow_rd_q[0] <= ShadowDepth
                    && cmd_shadow_wr_q[1] - cmd_shadow_rd_q[1] <= ShadowDepth)
   else $error("vol_dma: write command shadow overflow");
+
+  // Find an open LLR command of a job
+  function automatic bit llr_open(input logic [JobSeqW-1:0] jseq);
+    for (int unsigned i = cmd_shadow_rd_q[0]; i < cmd_shadow_wr_q[0]; i++) begin
+      if (cmd_shadow_q[0][ShadowPtrW'(i)] == {1'b0, jseq}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Take a status write only after every LLR command of its job has completed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stat_valid_i && stat_ready_o |-> !llr_open(
+      stat_i.jseq
+  ))
+  else $error("vol_dma: status write taken while an LLR command of its job is open");
 `endif
 
 endmodule

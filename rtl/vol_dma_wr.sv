@@ -14,6 +14,9 @@ module vol_dma_wr
     input logic wr_valid_i,
     output logic wr_ready_o,
     input vol_wr_cmd_t wr_i,
+    input logic stat_valid_i,
+    output logic stat_ready_o,
+    input vol_wr_cmd_t stat_i,
     input logic beat_valid_i,
     output logic beat_ready_o,
     input vol_wr_beat_t beat_i,
@@ -120,7 +123,7 @@ module vol_dma_wr
   logic [DataW-1:0] status_data_q;
   logic status_sent;
 
-  logic cmd_take;
+  logic stat_take;
   logic drop;
   logic llr_issue;
   logic status_issue;
@@ -173,9 +176,10 @@ module vol_dma_wr
   wburst_t wq_head;
 
   // Take LLR commands into a queue and hold one status beat at a time
-  assign wr_ready_o = !cq_full && !status_valid_q;
-  assign cmd_take = wr_valid_i && wr_ready_o;
-  assign cq_push = cmd_take && wr_i.kind == WrLlr;
+  assign wr_ready_o = !cq_full;
+  assign cq_push = wr_valid_i && wr_ready_o;
+  assign stat_ready_o = !status_valid_q;
+  assign stat_take = stat_valid_i && stat_ready_o;
   assign cq_push_data = '{jseq: wr_i.jseq, addr: wr_i.addr[AddrW-1:BeatOffW], beats: wr_i.beats};
 
   vol_dma_fifo #(
@@ -367,12 +371,12 @@ module vol_dma_wr
       status_valid_q   <= 1'b0;
       status_pending_q <= 1'b0;
     end else begin
-      if (cmd_take && wr_i.kind == WrStatus) begin
+      if (stat_take) begin
         status_valid_q <= 1'b1;
       end else if (status_sent) begin
         status_valid_q <= 1'b0;
       end
-      if (cmd_take && wr_i.kind == WrStatus) begin
+      if (stat_take) begin
         status_pending_q <= 1'b1;
       end else if (status_issue) begin
         status_pending_q <= 1'b0;
@@ -381,10 +385,10 @@ module vol_dma_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_take && wr_i.kind == WrStatus) begin
-      status_jseq_q <= wr_i.jseq;
-      status_addr_q <= wr_i.addr[AddrW-1:BeatOffW];
-      status_data_q <= wr_i.status_data;
+    if (stat_take) begin
+      status_jseq_q <= stat_i.jseq;
+      status_addr_q <= stat_i.addr[AddrW-1:BeatOffW];
+      status_data_q <= stat_i.status_data;
     end
   end
 
@@ -628,17 +632,27 @@ module vol_dma_wr
 `ifndef SYNTHESIS
   // Check command fields
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_valid_i |-> wr_i.beats != '0
-                   && wr_i.addr[BeatOffW-1:0] == '0
-                   && (wr_i.kind == WrLlr || wr_i.beats == LenW'(1)))
-  else $error("vol_dma_wr: write command with a bad length or address");
+                   wr_valid_i |-> wr_i.kind == WrLlr
+                   && wr_i.beats != '0
+                   && wr_i.addr[BeatOffW-1:0] == '0)
+  else $error("vol_dma_wr: LLR command with a bad kind, length or address");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stat_valid_i |-> stat_i.kind == WrStatus
+                   && stat_i.beats == LenW'(1)
+                   && stat_i.addr[BeatOffW-1:0] == '0)
+  else $error("vol_dma_wr: status command with a bad kind, length or address");
 
-  // Hold command and beat until taken
+  // Hold commands and beat until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(
       wr_i
   ))
   else $error("vol_dma_wr: command changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stat_valid_i && !stat_ready_o |=> stat_valid_i && $stable(
+      stat_i
+  ))
+  else $error("vol_dma_wr: status command changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable(
       beat_i

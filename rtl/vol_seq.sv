@@ -19,6 +19,9 @@ module vol_seq
     output logic wr_valid_o,
     input logic wr_ready_i,
     output vol_wr_cmd_t wr_o,
+    output logic stat_valid_o,
+    input logic stat_ready_i,
+    output vol_wr_cmd_t stat_o,
     input logic evt_valid_i,
     input vol_dma_evt_t evt_i,
     output logic prep_valid_o,
@@ -451,10 +454,6 @@ module vol_seq
   // Write commands and job end
   // ---------------------------------------------------------------------------
 
-  logic stat_valid;
-  logic stat_ready;
-  logic stat_take;
-  vol_wr_cmd_t stat_cmd;
   logic wr_load;
   logic llr_empty;
   logic llr_full;
@@ -483,26 +482,21 @@ module vol_seq
       .count_o(llr_count)
   );
 
-  // Send a status write ahead of queued LLR commands, and only into an empty register while the
-  // memory master is ready. The master queues LLR commands and issues the status write ahead of
-  // every LLR burst whose beats are not all buffered yet.
+  // Send LLR commands from the queue. Status writes leave on their own channel, so that a finished
+  // job's status write never waits behind an LLR command of a later job.
   assign wr_load = !wr_valid_o || wr_ready_i;
-  assign stat_ready = !wr_valid_o && wr_ready_i;
-  assign stat_take = stat_valid && stat_ready;
-  assign llr_pop = wr_load && !llr_empty && !stat_take;
+  assign llr_pop = wr_load && !llr_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_o <= 1'b0;
     end else if (wr_load) begin
-      wr_valid_o <= stat_take || !llr_empty;
+      wr_valid_o <= !llr_empty;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stat_take) begin
-      wr_o <= stat_cmd;
-    end else if (llr_pop) begin
+    if (llr_pop) begin
       wr_o.kind <= WrLlr;
       wr_o.jseq <= llr_head.jseq;
       wr_o.addr <= llr_head.addr;
@@ -532,9 +526,9 @@ module vol_seq
       .stop_jseq_o        (stop_jseq_o),
       .evt_valid_i        (evt_valid_i),
       .evt_i              (evt_i),
-      .stat_valid_o       (stat_valid),
-      .stat_ready_i       (stat_ready),
-      .stat_o             (stat_cmd),
+      .stat_valid_o       (stat_valid_o),
+      .stat_ready_i       (stat_ready_i),
+      .stat_o             (stat_o),
       .rec_jseq_o         (rec_jseq_o),
       .rec_i              (rec_i),
       .job_end_valid_o    (job_end_valid_o),

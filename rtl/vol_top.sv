@@ -61,6 +61,9 @@ module vol_top
   logic seq_dma_wr_valid;
   logic seq_dma_wr_ready;
   vol_wr_cmd_t seq_dma_wr;
+  logic seq_dma_stat_valid;
+  logic seq_dma_stat_ready;
+  vol_wr_cmd_t seq_dma_stat;
 
   logic dma_seq_evt_valid;
   vol_dma_evt_t dma_seq_evt;
@@ -243,6 +246,9 @@ module vol_top
       .wr_valid_o       (seq_dma_wr_valid),
       .wr_ready_i       (seq_dma_wr_ready),
       .wr_o             (seq_dma_wr),
+      .stat_valid_o     (seq_dma_stat_valid),
+      .stat_ready_i     (seq_dma_stat_ready),
+      .stat_o           (seq_dma_stat),
       .evt_valid_i      (dma_seq_evt_valid),
       .evt_i            (dma_seq_evt),
       .prep_valid_o     (seq_ingest_prep_valid),
@@ -280,6 +286,9 @@ module vol_top
       .wr_valid_i  (seq_dma_wr_valid),
       .wr_ready_o  (seq_dma_wr_ready),
       .wr_i        (seq_dma_wr),
+      .stat_valid_i(seq_dma_stat_valid),
+      .stat_ready_o(seq_dma_stat_ready),
+      .stat_i      (seq_dma_stat),
       .beat_valid_i(llr_dma_beat_valid),
       .beat_ready_o(llr_dma_beat_ready),
       .beat_i      (llr_dma_beat),

@@ -12,6 +12,9 @@ module vol_dma_wr_props
     input logic wr_valid_i,
     input logic wr_ready_o,
     input vol_wr_cmd_t wr_i,
+    input logic stat_valid_i,
+    input logic stat_ready_o,
+    input vol_wr_cmd_t stat_i,
     input logic beat_valid_i,
     input logic beat_ready_o,
     input vol_wr_beat_t beat_i,
@@ -42,12 +45,14 @@ module vol_dma_wr_props
   localparam int unsigned KeyW = 16;
 
   logic cmd_fire;
+  logic stat_fire;
   logic beat_fire;
   logic aw_fire;
   logic w_fire;
   logic b_fire;
 
   assign cmd_fire  = wr_valid_i && wr_ready_o;
+  assign stat_fire = stat_valid_i && stat_ready_o;
   assign beat_fire = beat_valid_i && beat_ready_o;
   assign aw_fire   = aw_valid_o && aw_ready_i;
   assign w_fire    = w_valid_o && w_ready_i;
@@ -125,7 +130,7 @@ module vol_dma_wr_props
       cmd_out_q  <= '0;
       cmd_beat_q <= '0;
     end else begin
-      if (cmd_fire && wr_i.kind == WrLlr) begin
+      if (cmd_fire) begin
         cmd_in_q <= cmd_in_q + 1'b1;
       end
       if (beat_fire) begin
@@ -136,7 +141,7 @@ module vol_dma_wr_props
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_fire && wr_i.kind == WrLlr) begin
+    if (cmd_fire) begin
       cmd_beats_q[cmd_in_q] <= wr_i.beats;
     end
   end
@@ -183,7 +188,7 @@ module vol_dma_wr_props
       status_in_q   <= '0;
       status_out_q  <= '0;
     end else begin
-      if (cmd_fire && wr_i.kind == WrStatus) begin
+      if (stat_fire) begin
         status_wait_q <= 1'b1;
         status_in_q   <= status_in_q + 1'b1;
       end else if (status_issue) begin
@@ -194,8 +199,8 @@ module vol_dma_wr_props
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_fire && wr_i.kind == WrStatus) begin
-      status_key_q[status_in_q] <= wr_i.status_data[KeyW-1:0];
+    if (stat_fire) begin
+      status_key_q[status_in_q] <= stat_i.status_data[KeyW-1:0];
     end
   end
 
@@ -203,17 +208,21 @@ module vol_dma_wr_props
 `ifdef VOL_FORMAL
   logic init_q = 1'b1;
   logic wr_wait_q;
+  logic stat_wait_q;
   logic beat_wait_q;
   logic b_wait_q;
   vol_wr_cmd_t wr_hold_q;
+  vol_wr_cmd_t stat_hold_q;
   vol_wr_beat_t beat_hold_q;
 
   always_ff @(posedge clk_i) begin
     init_q      <= 1'b0;
     wr_wait_q   <= rst_ni && wr_valid_i && !wr_ready_o;
+    stat_wait_q <= rst_ni && stat_valid_i && !stat_ready_o;
     beat_wait_q <= rst_ni && beat_valid_i && !beat_ready_o;
     b_wait_q    <= rst_ni && b_valid_i && !b_ready_o;
     wr_hold_q   <= wr_i;
+    stat_hold_q <= stat_i;
     beat_hold_q <= beat_i;
   end
 
@@ -222,11 +231,17 @@ module vol_dma_wr_props
 
   assume_command_fields :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-                   !wr_valid_i || (wr_i.beats != '0 && wr_i.addr[4:0] == '0 &&
-                   (wr_i.kind == WrLlr || wr_i.beats == LenW'(1))));
+                   !wr_valid_i || (wr_i.kind == WrLlr && wr_i.beats != '0 && wr_i.addr[4:0] == '0));
   assume_command_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    !wr_wait_q || (wr_valid_i && wr_i == wr_hold_q));
+  assume_status_fields :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !stat_valid_i || (stat_i.kind == WrStatus && stat_i.beats == LenW'(1) &&
+                   stat_i.addr[4:0] == '0));
+  assume_status_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !stat_wait_q || (stat_valid_i && stat_i == stat_hold_q));
   assume_beat_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    !beat_wait_q || (beat_valid_i && beat_i == beat_hold_q));
@@ -346,6 +361,13 @@ module vol_dma_wr_props
                    !w_status || (status_in_q != status_out_q && w_last_o && w_strb_o == '1 &&
                    w_data_o[KeyW-1:0] == status_key_q[status_out_q]))
   else $error("vol_dma_wr_props: status beat lost or changed");
+
+  // Refuse a status write only while the beat of an earlier one has not left on W, whatever the
+  // LLR command queue holds
+  assert_status_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !stat_valid_i || stat_ready_o || status_in_q != status_out_q)
+  else $error("vol_dma_wr_props: status write refused with no status beat open");
 
   // Bound the wait of a status write while the bus has room
   logic [2:0] status_age_q;

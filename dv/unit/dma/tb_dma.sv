@@ -76,6 +76,9 @@ module tb_dma;
   logic wr_valid;
   logic wr_ready;
   vol_wr_cmd_t wr_cmd;
+  logic stat_valid;
+  logic stat_ready;
+  vol_wr_cmd_t stat_cmd;
   logic beat_valid;
   logic beat_ready;
   vol_wr_beat_t beat;
@@ -98,6 +101,9 @@ module tb_dma;
       .wr_valid_i  (wr_valid),
       .wr_ready_o  (wr_ready),
       .wr_i        (wr_cmd),
+      .stat_valid_i(stat_valid),
+      .stat_ready_o(stat_ready),
+      .stat_i      (stat_cmd),
       .beat_valid_i(beat_valid),
       .beat_ready_o(beat_ready),
       .beat_i      (beat),
@@ -377,6 +383,7 @@ module tb_dma;
 
   vol_rd_cmd_t rd_drv_q[NumStreams][$];
   vol_wr_cmd_t wr_drv_q[$];
+  vol_wr_cmd_t stat_drv_q[$];
   vol_wr_beat_t beat_drv_q[$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -385,6 +392,8 @@ module tb_dma;
       rd_cmd <= '0;
       wr_valid <= 1'b0;
       wr_cmd <= '0;
+      stat_valid <= 1'b0;
+      stat_cmd <= '0;
       beat_valid <= 1'b0;
       beat <= '0;
     end else begin
@@ -407,6 +416,17 @@ module tb_dma;
           wr_cmd   <= wr_drv_q[0];
         end else begin
           wr_valid <= 1'b0;
+        end
+      end
+
+      // Present a status write only once every LLR command of its job has completed
+      if (stat_valid && stat_ready) void'(stat_drv_q.pop_front());
+      if (!(stat_valid && !stat_ready)) begin
+        if (stat_drv_q.size() > 0 && !llr_open(stat_drv_q[0].jseq) && chance(cmd_valid_pct)) begin
+          stat_valid <= 1'b1;
+          stat_cmd   <= stat_drv_q[0];
+        end else begin
+          stat_valid <= 1'b0;
         end
       end
 
@@ -534,6 +554,14 @@ module tb_dma;
   err_log_t err_log[$];
   bit err_seen[16];
   int unsigned status_err_count;
+
+  // Find an LLR command of a job that has not completed
+  function automatic bit llr_open(logic [3:0] jseq);
+    foreach (wr_open[i]) begin
+      if (wr_open[i].jseq == jseq && wr_open[i].kind == WrLlr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && evt_valid) begin
@@ -787,7 +815,7 @@ module tb_dma;
     cmd.addr = addr;
     cmd.beats = LenW'(1);
     for (int w = 0; w < 8; w++) cmd.status_data[32*w+:32] = $urandom();
-    wr_drv_q.push_back(cmd);
+    stat_drv_q.push_back(cmd);
     wr_open.push_back('{jseq: jseq, kind: WrStatus});
     check.beat_index = addr >> 5;
     check.old_beat = mem_beat(check.beat_index);
@@ -830,8 +858,9 @@ module tb_dma;
     for (int k = 0; k < NumStreams; k++) begin
       if (rd_drv_q[k].size() != 0 || exp_q[k].size() != 0 || rd_valid[k]) return 1'b0;
     end
-    return wr_drv_q.size() == 0 && beat_drv_q.size() == 0 && wr_open.size() == 0 && ar_q.size() == 0
-        && aw_q.size() == 0 && b_q.size() == 0 && !wr_valid && !beat_valid && !axi_rsp.b_valid
+    return wr_drv_q.size() == 0 && stat_drv_q.size() == 0 && beat_drv_q.size() == 0
+        && wr_open.size() == 0 && ar_q.size() == 0 && aw_q.size() == 0 && b_q.size() == 0
+        && !wr_valid && !stat_valid && !beat_valid && !axi_rsp.b_valid
         && !axi_rsp.r_valid;
   endfunction
 
@@ -1460,6 +1489,7 @@ module tb_dma;
       exp_q[k].delete();
     end
     wr_drv_q.delete();
+    stat_drv_q.delete();
     beat_drv_q.delete();
     wr_open.delete();
     wr_checks.delete();
