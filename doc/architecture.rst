@@ -379,8 +379,9 @@ The chunk commands run ahead of the tokens to hide the read latency. A chunk
 is started only when at most 96 REs, its own included, have their commands
 issued but no token yet. The tokens of a chunk wait until every command of
 the chunk has been accepted. LLR write commands pass through a four-entry
-queue, and a status write goes ahead of them, so that a status write held by
-the memory master never stops the chunk walk. At four cycles per RE, a chunk of 48 REs is
+queue to the memory master. Status writes reach it on a channel of their own,
+so that a status write never waits behind an LLR command and a status write
+held by the memory master never stops the chunk walk. At four cycles per RE, a chunk of 48 REs is
 therefore issued at least 192 cycles before its first token, which covers
 100 cycles of memory latency. The memory master applies its own
 backpressure on top of this window.
@@ -805,9 +806,17 @@ command issued for it has been reported done by the memory master. The
 status stage takes complete jobs in ``jseq`` order. For a job with an aligned
 ``STATUS_ADDR`` it points ``rec_jseq_o`` at the job, takes the monitor's
 record one cycle later, replaces the tag, code and field with the job's own,
-and issues a one-beat status write with the record as its data. The status
-writes of several jobs can be outstanding together. A job without a status
-record (misaligned ``STATUS_ADDR``, field 15) passes the status stage at once.
+and issues a one-beat status write with the record as its data on the status
+channel to the memory master. The status writes of several jobs can be
+outstanding together. A job without a status record (misaligned
+``STATUS_ADDR``, field 15) passes the status stage at once.
+
+The memory master takes LLR write commands into a four-entry queue and holds
+one status write at a time. It takes a status write whenever it holds none,
+whatever the LLR queue holds, and issues it ahead of every LLR burst that is
+not yet issued, so it waits only for room in the AW queue and the response
+tracker. A job's status write follows every LLR burst of the job, because the
+status stage takes a job only once all of its LLR commands are reported done.
 
 The memory master cuts an LLR write command into bursts of up to 16 beats
 that never cross a 4 KB page, and issues a burst only once all of its beats
