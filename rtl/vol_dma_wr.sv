@@ -13,10 +13,10 @@ module vol_dma_wr
     // verilator lint_on SYNCASYNCNET
     input logic wr_valid_i,
     output logic wr_ready_o,
-    input vol_wr_cmd_t wr_i,
+    input vol_llr_cmd_t wr_i,
     input logic stat_valid_i,
     output logic stat_ready_o,
-    input vol_wr_cmd_t stat_i,
+    input vol_stat_cmd_t stat_i,
     input logic beat_valid_i,
     output logic beat_ready_o,
     input vol_wr_beat_t beat_i,
@@ -388,7 +388,7 @@ module vol_dma_wr
     if (stat_take) begin
       status_jseq_q <= stat_i.jseq;
       status_addr_q <= stat_i.addr[AddrW-1:BeatOffW];
-      status_data_q <= stat_i.status_data;
+      status_data_q <= stat_i.data;
     end
   end
 
@@ -632,15 +632,11 @@ module vol_dma_wr
 `ifndef SYNTHESIS
   // Check command fields
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_valid_i |-> wr_i.kind == WrLlr
-                   && wr_i.beats != '0
-                   && wr_i.addr[BeatOffW-1:0] == '0)
-  else $error("vol_dma_wr: LLR command with a bad kind, length or address");
+                   wr_valid_i |-> wr_i.beats != '0 && wr_i.addr[BeatOffW-1:0] == '0)
+  else $error("vol_dma_wr: LLR command with a bad length or address");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   stat_valid_i |-> stat_i.kind == WrStatus
-                   && stat_i.beats == LenW'(1)
-                   && stat_i.addr[BeatOffW-1:0] == '0)
-  else $error("vol_dma_wr: status command with a bad kind, length or address");
+                   stat_valid_i |-> stat_i.addr[BeatOffW-1:0] == '0)
+  else $error("vol_dma_wr: status command with a bad address");
 
   // Hold commands and beat until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

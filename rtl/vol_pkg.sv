@@ -495,14 +495,19 @@ package vol_pkg;
     logic [DataW-1:0] data;
   } vol_rd_rec_t;
 
-  // Write of one contiguous chunk; data beats come from the LLR unit or the status image
+  // LLR write of one contiguous chunk, whose beats come from the LLR unit
   typedef struct packed {
-    vol_wr_kind_e kind;
     logic [JobSeqW-1:0] jseq;
     logic [AddrW-1:0] addr;  // 32-byte aligned beat address of the first beat
     logic [LenW-1:0] beats;
-    logic [DataW-1:0] status_data;  // the beat of a status record write
-  } vol_wr_cmd_t;
+  } vol_llr_cmd_t;
+
+  // Status record write of one beat
+  typedef struct packed {
+    logic [JobSeqW-1:0] jseq;
+    logic [AddrW-1:0]   addr;  // 32-byte aligned beat address
+    logic [DataW-1:0]   data;
+  } vol_stat_cmd_t;
 
   typedef struct packed {
     logic [DataW-1:0] data;

@@ -18,10 +18,10 @@ module vol_seq
     output vol_rd_cmd_t [3:0] rd_o,
     output logic wr_valid_o,
     input logic wr_ready_i,
-    output vol_wr_cmd_t wr_o,
+    output vol_llr_cmd_t wr_o,
     output logic stat_valid_o,
     input logic stat_ready_i,
-    output vol_wr_cmd_t stat_o,
+    output vol_stat_cmd_t stat_o,
     input logic evt_valid_i,
     input vol_dma_evt_t evt_i,
     output logic prep_valid_o,
@@ -497,11 +497,9 @@ module vol_seq
 
   always_ff @(posedge clk_i) begin
     if (llr_pop) begin
-      wr_o.kind <= WrLlr;
-      wr_o.jseq <= llr_head.jseq;
-      wr_o.addr <= llr_head.addr;
+      wr_o.jseq  <= llr_head.jseq;
+      wr_o.addr  <= llr_head.addr;
       wr_o.beats <= llr_head.beats;
-      wr_o.status_data <= '0;
     end
   end
 

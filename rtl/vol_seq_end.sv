@@ -28,7 +28,7 @@ module vol_seq_end
     input vol_dma_evt_t evt_i,
     output logic stat_valid_o,
     input logic stat_ready_i,
-    output vol_wr_cmd_t stat_o,
+    output vol_stat_cmd_t stat_o,
     output logic [JobSeqW-1:0] rec_jseq_o,
     input vol_status_rec_t rec_i,
     output logic job_end_valid_o,
@@ -258,11 +258,9 @@ module vol_seq_end
 
   always_ff @(posedge clk_i) begin
     if (stat_load) begin
-      stat_o.kind <= WrStatus;
       stat_o.jseq <= stat_idx;
       stat_o.addr <= entry_q[stat_idx].status_addr;
-      stat_o.beats <= LenW'(1);
-      stat_o.status_data <= DataW'(stat_rec);
+      stat_o.data <= DataW'(stat_rec);
     end
   end
 

@@ -60,10 +60,10 @@ module vol_top
 
   logic seq_dma_wr_valid;
   logic seq_dma_wr_ready;
-  vol_wr_cmd_t seq_dma_wr;
+  vol_llr_cmd_t seq_dma_wr;
   logic seq_dma_stat_valid;
   logic seq_dma_stat_ready;
-  vol_wr_cmd_t seq_dma_stat;
+  vol_stat_cmd_t seq_dma_stat;
 
   logic dma_seq_evt_valid;
   vol_dma_evt_t dma_seq_evt;

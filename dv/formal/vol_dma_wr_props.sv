@@ -11,10 +11,10 @@ module vol_dma_wr_props
     input logic rst_ni,
     input logic wr_valid_i,
     input logic wr_ready_o,
-    input vol_wr_cmd_t wr_i,
+    input vol_llr_cmd_t wr_i,
     input logic stat_valid_i,
     input logic stat_ready_o,
-    input vol_wr_cmd_t stat_i,
+    input vol_stat_cmd_t stat_i,
     input logic beat_valid_i,
     input logic beat_ready_o,
     input vol_wr_beat_t beat_i,
@@ -200,7 +200,7 @@ module vol_dma_wr_props
 
   always_ff @(posedge clk_i) begin
     if (stat_fire) begin
-      status_key_q[status_in_q] <= stat_i.status_data[KeyW-1:0];
+      status_key_q[status_in_q] <= stat_i.data[KeyW-1:0];
     end
   end
 
@@ -211,8 +211,8 @@ module vol_dma_wr_props
   logic stat_wait_q;
   logic beat_wait_q;
   logic b_wait_q;
-  vol_wr_cmd_t wr_hold_q;
-  vol_wr_cmd_t stat_hold_q;
+  vol_llr_cmd_t wr_hold_q;
+  vol_stat_cmd_t stat_hold_q;
   vol_wr_beat_t beat_hold_q;
 
   always_ff @(posedge clk_i) begin
@@ -231,14 +231,12 @@ module vol_dma_wr_props
 
   assume_command_fields :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-                   !wr_valid_i || (wr_i.kind == WrLlr && wr_i.beats != '0 && wr_i.addr[4:0] == '0));
+                   !wr_valid_i || (wr_i.beats != '0 && wr_i.addr[4:0] == '0));
   assume_command_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    !wr_wait_q || (wr_valid_i && wr_i == wr_hold_q));
   assume_status_fields :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-                   !stat_valid_i || (stat_i.kind == WrStatus && stat_i.beats == LenW'(1) &&
-                   stat_i.addr[4:0] == '0));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !stat_valid_i || stat_i.addr[4:0] == '0);
   assume_status_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    !stat_wait_q || (stat_valid_i && stat_i == stat_hold_q));

@@ -24,7 +24,7 @@ module vol_seq_end_props
     input vol_dma_evt_t evt_i,
     input logic stat_valid_o,
     input logic stat_ready_i,
-    input vol_wr_cmd_t stat_o,
+    input vol_stat_cmd_t stat_o,
     input logic job_end_valid_o,
     input vol_job_end_t job_end_o,
     input logic busy_o,
@@ -216,7 +216,7 @@ module vol_seq_end_props
     end
     if (stat_state_q == StatHold) begin
       state_match &= stat_ptr_q != head_q && stat_o.jseq == JobSeqW'(stat_ptr_q - 1'b1) &&
-          stat_o.kind == WrStatus && stat_needed_q[stat_o.jseq];
+          stat_needed_q[stat_o.jseq];
     end
   end
 
@@ -255,7 +255,7 @@ module vol_seq_end_props
                    !stat_fire || (in_flight[stat_o.jseq] && ref_record_q[stat_o.jseq] &&
                    (ref_malformed_q[stat_o.jseq] || ref_tok_done_q[stat_o.jseq]) &&
                    ref_llr_open_q[stat_o.jseq] == '0 &&
-                   !ref_stat_sent_q[stat_o.jseq] && stat_o.kind == WrStatus))
+                   !ref_stat_sent_q[stat_o.jseq]))
   else $error("vol_seq_end_props: status write before the job's LLR writes completed");
 
   // Check that a failed status write is reported once, right after its job

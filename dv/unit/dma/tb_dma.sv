@@ -75,10 +75,10 @@ module tb_dma;
   vol_rd_cmd_t [NumStreams-1:0] rd_cmd;
   logic wr_valid;
   logic wr_ready;
-  vol_wr_cmd_t wr_cmd;
+  vol_llr_cmd_t wr_cmd;
   logic stat_valid;
   logic stat_ready;
-  vol_wr_cmd_t stat_cmd;
+  vol_stat_cmd_t stat_cmd;
   logic beat_valid;
   logic beat_ready;
   vol_wr_beat_t beat;
@@ -382,8 +382,8 @@ module tb_dma;
   // ---------------------------------------------------------------------------
 
   vol_rd_cmd_t rd_drv_q[NumStreams][$];
-  vol_wr_cmd_t wr_drv_q[$];
-  vol_wr_cmd_t stat_drv_q[$];
+  vol_llr_cmd_t wr_drv_q[$];
+  vol_stat_cmd_t stat_drv_q[$];
   vol_wr_beat_t beat_drv_q[$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -781,9 +781,8 @@ module tb_dma;
 
   task automatic push_write(logic [3:0] jseq, longint unsigned addr, int beats,
                             bit must_drop = 1'b0);
-    vol_wr_cmd_t cmd;
+    vol_llr_cmd_t cmd;
     cmd = '0;
-    cmd.kind = WrLlr;
     cmd.jseq = jseq;
     cmd.addr = addr;
     cmd.beats = LenW'(beats);
@@ -807,19 +806,17 @@ module tb_dma;
   endtask
 
   task automatic push_status(logic [3:0] jseq, longint unsigned addr);
-    vol_wr_cmd_t cmd;
-    wr_check_t   check;
+    vol_stat_cmd_t cmd;
+    wr_check_t     check;
     cmd = '0;
-    cmd.kind = WrStatus;
     cmd.jseq = jseq;
     cmd.addr = addr;
-    cmd.beats = LenW'(1);
-    for (int w = 0; w < 8; w++) cmd.status_data[32*w+:32] = $urandom();
+    for (int w = 0; w < 8; w++) cmd.data[32*w+:32] = $urandom();
     stat_drv_q.push_back(cmd);
     wr_open.push_back('{jseq: jseq, kind: WrStatus});
     check.beat_index = addr >> 5;
     check.old_beat = mem_beat(check.beat_index);
-    check.data = cmd.status_data;
+    check.data = cmd.data;
     check.strb = '1;
     check.jseq = jseq;
     check.must_drop = 1'b0;
