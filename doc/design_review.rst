@@ -24,7 +24,9 @@ of the trellis drive were reviewed the same way, from the requirements,
 R5-1, a fault of the RTL, came from a reading of the interface against the
 AXI4 rules, and R5-2 from the factor checks. R6-1 to R6-5 came from the
 layouts and equivalence proofs of the units, and each fix was measured by the
-layout or proof that had failed. The table gives each failing
+layout or proof that had failed. R7-1 to R7-5 came from runs of the
+released block at its ports and from a reading of its constraints and lint
+waivers. The tests named for R7-1 to R7-3 failed before their fixes. The table gives each failing
 case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test named as "planned" does not exist yet, and its finding is
 open until it runs.
@@ -530,3 +532,57 @@ open until it runs.
        holds the unknown values of its reference free, so it passes only
        where none of them reaches an output or a register.
      - ``make pnr-equivalence`` of every unit.
+   * - R7-1
+     - high
+     - With ``APRIORI_EN`` 1, samples far from every candidate under a clamped
+       noise level (``NT`` 1, ``NR`` 2, QPSK, covariance diagonal 1000,
+       samples of deviation 8,000) drove every channel term to the metric
+       ceiling. The bit's own prior cost was lost in the saturated sum, both
+       minima read ``2^20 - 1``, and the output became ``-L_A``, the negation
+       of the decoder's own belief, in exact, trellis and linear mode.
+     - The a priori byte is subtracted only while the minimum of the bit
+       value that it disfavours, which carries the bit's own prior cost, is
+       below the ceiling (Architecture, LLR output). The reference model
+       follows the same rule.
+     - ``prior_ceiling`` and ``stress`` in both simulators, and the model's
+       self-test of the rule.
+   * - R7-2
+     - medium
+     - In a stream of ten short jobs (``NT`` 1, QPSK, NSC 24, NSYM 2) the
+       status writes were presented 1,339 down to 8 cycles after their jobs'
+       last LLR write responses. A status write could enter the sequencer's
+       output register only when it was empty, and the memory master refused
+       every command while its LLR command queue was full, so a finished
+       job's end waited for LLR commands of later jobs.
+     - Status writes have a channel of their own from the sequencer to the
+       memory master, which takes one whenever it holds none. LLR commands
+       and status writes also have types of their own.
+     - ``end_order`` in both simulators, ``seq_end_order`` and
+       ``dma_wr_bmc14``, and ``tb_dma``.
+   * - R7-3
+     - low
+     - A lone job whose mode differed from that of the last lane job took
+       its first RE one cycle later (``CYCLES`` 449 against 448), because
+       the lanes changed owner only once an RE of the other mode waited.
+     - See Lanes in the Architecture document.
+     - ``mode_history`` in both simulators.
+   * - R7-4
+     - medium
+     - Each unit was signed off with a minimum input delay of 50 ps and a
+       minimum output delay of 0 ps, so a path from one unit to the next was
+       hold-checked only as the two port slacks less 50 ps, below every
+       routed hold slack.
+     - Inputs may change at the clock and outputs hold for 25 ps after it
+       (``syn/layout.sdc``), so the budgets meet with up to 25 ps of skew
+       between the registers of two units, which the README states.
+     - ``make pnr`` of every unit.
+   * - R7-5
+     - low
+     - The lint waiver of synchronous uses of the reset covered the whole
+       design, and with the assertions compiled out it still hid the
+       synchronizer's own chain, whose last stage shared one variable with
+       the stages before it.
+     - The released stage of the synchronizer is a variable of its own, the
+       waiver names the released reset alone, and ``make lint`` runs the
+       layout build once more without assertions and without the waiver.
+     - ``make lint``.
