@@ -50,6 +50,8 @@ module vol_trellis
   logic sweep_accept;
   logic exact_done;
   logic owner_switch;
+  logic sweep_turn;
+  logic search_turn;
 
   logic drive_valid;
   logic drive_ready;
@@ -97,11 +99,16 @@ module vol_trellis
     end
   end
 
-  assign sweep_re_valid_o = re_valid_i && !trellis_re && !mode_trellis_q;
+  // Offer the RE to its unit while that unit holds the lanes or takes them in this cycle
+  // The copies of the owner load at the end of the switch cycle, and an empty unit issues no
+  // pass in the cycle it is offered an RE, so the copies hold the new owner before its first
+  // pass.
+  assign sweep_turn = !mode_trellis_q || drive_idle;
+  assign search_turn = mode_trellis_q || exact_open_q == '0;
+  assign sweep_re_valid_o = re_valid_i && !trellis_re && sweep_turn;
   assign sweep_re_o = re_i;
-  assign drive_valid = re_valid_i && trellis_re && mode_trellis_q;
-  assign re_ready_o = trellis_re ? mode_trellis_q && drive_ready :
-      !mode_trellis_q && sweep_re_ready_i;
+  assign drive_valid = re_valid_i && trellis_re && search_turn;
+  assign re_ready_o = trellis_re ? search_turn && drive_ready : sweep_turn && sweep_re_ready_i;
 
   // Send table lines to the store of their unit
   // Lines go ahead of their records and need no lane ownership, because every line
@@ -212,6 +219,14 @@ module vol_trellis
   else $error("vol_trellis: search pass while the sweep owns the lanes");
   assert property (@(posedge clk_i) disable iff (!rst_ni) exact_done |-> exact_open_q != '0)
   else $error("vol_trellis: exact result without an open RE");
+
+  // An RE goes to the lane owner or to the unit that takes the lanes in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drive_valid |-> mode_trellis_q ||
+                   owner_switch)
+  else $error("vol_trellis: trellis RE offered while the sweep keeps the lanes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_re_valid_o |-> !mode_trellis_q ||
+                   owner_switch)
+  else $error("vol_trellis: exact RE offered while the search keeps the lanes");
 `endif
 
 endmodule
