@@ -1457,10 +1457,12 @@ to ``vol_llr`` by then. The sweep hands them to the search when a trellis RE
 waits and every ordering that the sweep has taken has delivered its last
 final pass (``exact_open_q``, which counts ``NT`` orderings per RE). The
 owner flag and all its copies are loaded together, in the cycle that the
-change is decided, and the new owner can take its first RE only in the cycle
-after, so the copies always hold the new owner before its first pass. The
-final passes therefore reach ``vol_llr`` in RE order across a change of mode
-too.
+change is decided, and the waiting RE is offered to the new owner in that
+same cycle. An empty unit issues no pass in the cycle in which it is offered
+an RE, so the copies always hold the new owner before its first pass. A change
+of owner therefore costs no cycle, and a lone job takes the same time
+whatever mode the job before it had. The final passes reach ``vol_llr`` in RE
+order across a change of mode too.
 
 Exact mode
 ----------

@@ -300,9 +300,9 @@ open until it runs.
        mode waits and the current owner is idle: the drive after its last
        context is released by the last final pass leaving
        ``vol_trellis_out``, the sweep after its last depth-2 result. The
-       per-lane owner copies load in the cycle of the switch, and the new
-       owner takes its first RE a cycle later. The text now states the
-       handover.
+       per-lane owner copies load in the cycle of the switch, in which the
+       new owner is offered its first RE, and an empty unit issues no pass
+       in that cycle. The text now states the handover.
      - Assertions in ``vol_trellis`` that no result of one owner arrives
        while the other owns the lanes and that the lanes are empty at a
        switch. ``tb_trellis``: 16 single trellis REs, each followed by an
