@@ -82,6 +82,7 @@ module tb_trellis;
   int valid_pct = 100;
   int credit_pct = 100;
   int pace = 0;
+  bit lone = 1'b0;
   bit source_on = 1'b0;
   bit stuck = 1'b0;
 
@@ -617,6 +618,12 @@ module tb_trellis;
   int stall_cycles = 0;
   bit count_stalls = 1'b0;
 
+  // Cycles from offer to take of REs offered to an empty unit, per mode (exact, trellis)
+  localparam int LoneGap = 16;
+  longint unsigned last_busy = 0;
+  longint unsigned offer_time = 0;
+  longint unsigned lone_wait[2][$];
+
   // Expected recovery reports, in RE order, and totals per job
   int expected_reports[$];
   int expected_report_jseq[$];
@@ -646,6 +653,7 @@ module tb_trellis;
         pending.push_back(offered);
         accept_time.push_back(cycle);
         last_accept = cycle;
+        if (lone) lone_wait[offered.trellis].push_back(cycle - offer_time);
         accepted++;
         if (offered.trellis) begin
           expected_total[offered.jseq] += longint'(offered.recoveries);
@@ -657,10 +665,13 @@ module tb_trellis;
         offered = null;
         re_valid <= 1'b0;
       end
+      if (pending.size() != 0 || offered != null) last_busy = cycle;
       if (offered == null && writer.ready_head() != null && (pace == 0 ? int'($urandom_range(
               1, 100
-          )) <= valid_pct : cycle + 1 >= last_accept + longint'(pace))) begin
+          )) <= valid_pct : cycle + 1 >= last_accept + longint'(pace)) &&
+              (!lone || cycle >= last_busy + LoneGap)) begin
         offered = staged.pop_front();
+        offer_time = cycle;
         re <= writer.ready_head().record;
         writer.pop_head();
         re_valid <= 1'b1;
@@ -1069,6 +1080,38 @@ module tb_trellis;
     end
   endtask
 
+  // Offer each RE to an empty unit and check that it is taken after the same number of
+  // cycles as every other lone RE of its mode, whatever the mode of the RE before it
+  task automatic run_lone(int count);
+    string mode_name[2] = '{"exact", "trellis"};
+    if (stuck) return;
+    lone_wait[0].delete();
+    lone_wait[1].delete();
+    plan_random(count, 50);
+    lone = 1'b1;
+    run_plan("lone REs of random mode", 100, 100);
+    lone = 1'b0;
+    for (int mode = 0; mode < 2; mode++) begin
+      if (lone_wait[mode].size() == 0) begin
+        mismatch($sformatf("no lone %s RE was offered", mode_name[mode]));
+        continue;
+      end
+      $display("tb_trellis: %0d lone %s REs, the first taken %0d cycles after its offer",
+               lone_wait[mode].size(), mode_name[mode], lone_wait[mode][0]);
+      for (int i = 0; i < lone_wait[mode].size(); i++) begin
+        if (lone_wait[mode][i] != lone_wait[mode][0]) begin
+          mismatch($sformatf(
+                   "lone %s RE %0d taken %0d cycles after its offer, the first %0d",
+                   mode_name[mode],
+                   i,
+                   lone_wait[mode][i],
+                   lone_wait[mode][0]
+                   ));
+        end
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     re_valid = 1'b0;
@@ -1090,6 +1133,7 @@ module tb_trellis;
     // Hand the lanes over after every RE
     plan_handover(16);
     run_plan("single REs of alternating mode", 100, 100);
+    run_lone(32);
 
     // Run the directed trellis cases
     plan_every_shape();
