@@ -564,8 +564,12 @@ open until it runs.
      - A lone job whose mode differed from that of the last lane job took
        its first RE one cycle later (``CYCLES`` 449 against 448), because
        the lanes changed owner only once an RE of the other mode waited.
-     - See Lanes in the Architecture document.
-     - ``mode_history`` in both simulators.
+     - The waiting RE is offered to the new owner in the cycle in which the
+       lanes change hands. An empty unit issues no pass in the cycle in which
+       it is offered an RE, so the owner copies still load before the first
+       pass.
+     - ``mode_history`` in both simulators, and ``tb_trellis`` (lone REs of
+       random mode, each taken the same number of cycles after its offer).
    * - R7-4
      - medium
      - Each unit was signed off with a minimum input delay of 50 ps and a
