@@ -273,7 +273,7 @@ Weaknesses
        earlier layout of ``make pnr``: hold through pin A of the single ``XOR2x2``
        of ``vol_csr`` at the fast corner, met with 77.6 ps. The timer warns
        of no arc from B, and which of the fast library's three arcs from B
-       it times was not checked. The routed netlists hold 1,170 of these
+       it times was not checked. The routed netlists of the previous layouts held 1,170 of these
        cells in ``vol_ingest``, 1,102 in ``vol_mf``, 1,068 in ``vol_llr``,
        932 in ``vol_trellis`` (520 in its array block, 410 in its search
        block and 2 in its top), 696 in ``vol_chol``, 469 in ``vol_sweep``,
@@ -293,6 +293,15 @@ Weaknesses
        arrays, and the matched-filter types live in ``vol_mf_pkg``. A later
        module that does signed arithmetic on such a field can meet the same
        fault, which only a test in both simulators shows.
+   * - A priori input of other bits at the metric ceiling
+     - A bit's output does not depend on its own a priori LLR at the metric
+       ceiling (Architecture, LLR output), but it can still move with the a
+       priori LLRs of the other bits, which reach the shared minima through
+       the same saturated sums. ``prior_ceiling`` compares each job with and
+       without a priori input and holds the bits for which the model itself
+       differs between the two runs to the model alone. In trellis mode one
+       QPSK bit of the far-sample job moves from 0 to 4, and at two layers
+       and 256-QAM the comparison is not made at all (``dv/test_plan.rst``).
    * - Saturation of the cumulative counters
      - The 32-bit counters saturate at 0xFFFFFFFF. That takes 2^32 events,
        so no test reaches it, and the saturation rests on reading
