@@ -2832,172 +2832,172 @@ the final layout.
      - Run time (min)
      - Equivalence
    * - ``vol_csr``
-     - 10,509
+     - 10,539
      - 8
-     - 3,340
+     - 3,339
      - 43
-     - +1,078.3
-     - +30.5
+     - +1,071.8
+     - +11.4
      - 0
      - 0
      - 0
-     - 0.5
+     - 0.3
      - proved
    * - ``vol_mon``
-     - 19,182
+     - 19,196
      - 0
-     - 2,676
+     - 2,678
      - 43
-     - +255.2
-     - +38.5
+     - +263.5
+     - +16.6
      - 0
      - 0
      - 0
-     - 0.8
+     - 1.0
      - proved
    * - ``vol_seq``
-     - 30,845
+     - 30,642
      - 0
-     - 4,730
-     - 43
-     - +429.9
-     - +32.4
+     - 4,641
+     - 44
+     - +499.1
+     - +7.4
      - 0
      - 0
      - 0
-     - 0.7
+     - 1.2
      - proved
    * - ``vol_dma``
-     - 55,270
+     - 55,748
      - 9
-     - 10,060
+     - 10,109
      - 38
-     - +570.1
-     - +19.1
+     - +557.5
+     - +5.4
      - 0
      - 0
      - 0
-     - 2.0
+     - 3.3
      - proved
    * - ``vol_ingest``
-     - 176,772
+     - 177,837
      - 0
-     - 25,503
+     - 25,603
      - 42
-     - +362.5
-     - +17.7
+     - +367.4
+     - +9.0
      - 0
      - 0
      - 0
-     - 10.4
+     - 4.3
      - proved
    * - ``vol_gram``
-     - 114,519
+     - 116,381
      - 0
-     - 16,216
+     - 16,382
      - 43
-     - +282.7
-     - +28.3
+     - +283.0
+     - +5.4
      - 0
      - 0
      - 0
-     - 3.8
+     - 3.5
      - proved
    * - ``vol_chol``
-     - 169,323
+     - 170,738
      - 25
-     - 30,057
+     - 30,138
      - 43
-     - +277.1
-     - +20.5
+     - +273.4
+     - +12.6
      - 0
      - 0
      - 0
-     - 4.8
+     - 5.3
      - proved
    * - ``vol_chbuf``
-     - 31,651
+     - 29,600
      - 26
-     - 43,852
+     - 43,692
      - 42
-     - +1,111.5
-     - +22.6
+     - +1,145.5
+     - +2.9
      - 0
      - 0
      - 0
      - 1.9
      - proved
    * - ``vol_mf``
-     - 219,070
+     - 220,430
      - 16
-     - 35,337
+     - 35,461
      - 42
-     - +289.6
+     - +287.8
+     - +4.2
+     - 0
+     - 0
+     - 0
+     - 5.9
+     - proved
+   * - ``vol_llr``
+     - 264,780
+     - 1
+     - 36,789
+     - 43
+     - +324.3
+     - +7.6
+     - 0
+     - 0
+     - 0
+     - 7.0
+     - no answer (see below)
+   * - ``vol_sweep``
+     - 196,624
+     - 26
+     - 31,244
+     - 33
+     - +175.0
+     - +12.6
+     - 0
+     - 0
+     - 0
+     - 4.2
+     - proved
+   * - ``vol_trellis_search`` block
+     - 274,204
+     - 48
+     - 53,608
+     - 32
+     - +506.1
+     - +8.6
+     - 0
+     - 0
+     - 0
+     - 17.2
+     - proved
+   * - ``vol_trellis_array`` block
+     - 336,738
+     - 0
+     - 42,990
+     - 36
+     - +333.6
+     - +11.1
+     - 0
+     - 0
+     - 0
+     - 18.6
+     - proved
+   * - ``vol_trellis`` top
+     - 27,580
+     - 2
+     - 293,677
+     - 89
+     - +550.9
      - +14.0
      - 0
      - 0
      - 0
-     - 4.5
-     - proved
-   * - ``vol_llr``
-     - 258,340
-     - 1
-     - 36,230
-     - 43
-     - +391.9
-     - +18.6
-     - 0
-     - 0
-     - 0
-     - 6.9
-     - no answer (see below)
-   * - ``vol_sweep``
-     - 196,302
-     - 26
-     - 31,216
-     - 33
-     - +208.5
-     - +23.4
-     - 0
-     - 0
-     - 0
-     - 5.7
-     - proved
-   * - ``vol_trellis_search`` block
-     - 273,663
-     - 48
-     - 53,524
-     - 32
-     - +477.5
-     - +9.2
-     - 0
-     - 0
-     - 0
-     - 14.4
-     - proved
-   * - ``vol_trellis_array`` block
-     - 334,324
-     - 0
-     - 42,785
-     - 36
-     - +331.8
-     - +16.8
-     - 0
-     - 0
-     - 0
-     - 15.1
-     - proved
-   * - ``vol_trellis`` top
-     - 21,448
-     - 2
-     - 293,120
-     - 88
-     - +423.4
-     - +41.4
-     - 0
-     - 0
-     - 0
-     - 3.8
+     - 3.7
      - proved
 
 A unit or block is proved where the equivalence checker ends with exit 0
