@@ -172,16 +172,17 @@ Weaknesses
    * - Timing margin
      - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
        layout estimate, with 2 to 802 ps to spare, and the full design meets it
-       with 20 ps (``make synth-units`` on the previous version, ``make
+       with 11 ps (``make synth-units`` on an earlier version, ``make
        synth``). With ideal clocks and unbuffered wires before repair the worst
-       paths miss: in the full design by 457 ps in the products of the matched
-       filter of ``vol_gram_mf`` (``cp_q`` to ``mul_high_q``), and in the units
-       alone by 365 ps in ``vol_trellis``, 342 ps in
+       paths miss: in the full design by 543 ps in the scaling of the
+       whitening factors in ``vol_ingest_whiten_scale`` (``scale_shift_q`` to
+       ``scale_round_q``), and in the units alone, on the earlier version,
+       by 365 ps in ``vol_trellis``, 342 ps in
        ``vol_chol``, 297 ps in ``vol_sweep`` (from its input ``res_pass_i`` to
        its output ``lane_o``), 244 ps in ``vol_gram``, 242 ps in ``vol_llr``,
        212 ps in ``vol_mf``, 177 ps in ``vol_ingest``, 146 ps in ``vol_mon``
        and 117 ps in ``vol_seq``. After routing, every unit and trellis block
-       meets 3,125 ps at the slow corner, with 208 ps or more to spare
+       meets 3,125 ps at the slow corner, with 175 ps or more to spare
        (``make pnr``, table in ``doc/architecture.rst``), so these figures are
        not a timing verdict.
    * - Logic after a macro read in the sweep
