@@ -35,7 +35,7 @@ pnr_run = { rm -rf $(foreach kind,results logs reports objects,$(abspath $(3))/$
 # Equivalence checker
 EQCHECK ?= eqcheck
 EQCHECK_LIBS = $(SLOW_CORNER_LIBS) $(ADDITIONAL_LIBS)
-EQCHECK_THREADS ?= 2
+EQCHECK_THREADS ?= 4
 EQCHECK_WALL_S ?= 1800
 
 # Prove a routed netlist equal to the RTL of its top, with the stages of its
