@@ -2950,7 +2950,7 @@ the final layout.
      - 0
      - 0
      - 7.0
-     - no answer (see below)
+     - proved
    * - ``vol_sweep``
      - 196,624
      - 26
@@ -3001,16 +3001,15 @@ the final layout.
      - proved
 
 A unit or block is proved where the equivalence checker ends with exit 0
-within its budget of 1,800 s, with the registers of the two netlists free and
+within its budget, with the registers of the two netlists free and
 the unknown values of the reference held free, so that the netlist must agree
 whatever they hold. The macros, and the blocks in the proof of the trellis
-top, are compared at their pins. Every unit and block was proved but
-``vol_llr``, whose proof with the unknown values held free gave no answer
-within its budget of 1,800 s in two runs (``make pnr-equivalence``). Its
-netlist was proved with those values taken as don't-care in release 1.0. The
-longest proofs took 22 minutes (``vol_ingest``), 13 minutes (``vol_mf``) and 9
-minutes (``vol_trellis_search``). The trellis top, with both blocks as boxes,
-took seconds.
+top, are compared at their pins. Every unit and block was proved. The
+longest proofs took 20 minutes (``vol_ingest``), 11 minutes (``vol_llr``, on
+four threads with a budget of 3,600 s, where two threads had given no answer
+within 1,800 s), 8 minutes (``vol_mf``) and 7 minutes
+(``vol_trellis_search``). The trellis top, with both blocks as boxes, took
+seconds.
 
 Every unit shares the floorplan of ``syn/config.mk``: 40% core utilization,
 a placement density of 0.60 and a 2 um macro halo, which is the halo that

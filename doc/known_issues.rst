@@ -62,18 +62,6 @@ Missed targets
 
    * - Target
      - Best figure
-   * - Equivalence of ``vol_llr`` with the unknown reference values held
-       free
-     - No answer within the budget of 1,800 s in two runs of ``make
-       pnr-equivalence``, before and after the a priori bytes of its cost
-       stage were selected by an index as wide as their array. The checker
-       ended with ``INCONCLUSIVE`` and found no relation between the
-       registers of the two netlists. Its reference still names an unknown
-       value at a read whose index has more bits than its array needs and at
-       the empty default of an exclusive choice, which were not located. The
-       routed netlist was proved in release 1.0 with those values taken as
-       don't-care. The other eleven units, both trellis blocks and the
-       trellis top are proved with them held free.
    * - Preparation of 48 estimates with both orderings in 192 cycles,
        latency included, at ``NT <= 2``
      - The Gram unit and the factor ring each take one estimate per 4 cycles
