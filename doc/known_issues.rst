@@ -72,15 +72,13 @@ Missed targets
        but prep has no rate margin at one estimate per subcarrier, and any
        new gap in the estimate stream would show at once.
    * - CI time of ten minutes for ``lint``, ``test`` and ``elab``
-     - 27 min 36 s for the test command on two processors that no other
-       job used, while layouts, equivalence proofs and a synthesis ran on the
-       six other processors of the machine, of which ``make test`` took
-       1,105 s and ``make formal`` 478 s (``.ci/run``). The half hour is met
-       there, and the ten minutes for ``lint``, ``test`` and ``elab`` are
-       missed by the test step, which runs the testbenches in both simulators
-       and the mutants. The proof ``trellis_ctx_order`` alone took 285 s of
-       the formal step. An earlier measurement of 54 min 17 s had shared its
-       two processors with other jobs.
+     - 26 min 26 s for the test command on two processors that no other
+       job used, while equivalence proofs and gate-level runs used the six
+       other processors of the machine, of which ``make test`` took 1,064 s
+       and ``make formal`` 440 s (``.ci/run``). The half hour is met there,
+       and the ten minutes for ``lint``, ``test`` and ``elab`` are missed by
+       the test step, which runs the testbenches in both simulators and the
+       mutants (371 s).
 
 Weaknesses
 ----------
