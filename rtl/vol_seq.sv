@@ -82,12 +82,6 @@ module vol_seq
     logic [AddrW-1:0] llr_addr;
   } grp_ctx_t;
 
-  typedef struct packed {
-    logic [JobSeqW-1:0] jseq;
-    logic [AddrW-1:0] addr;
-    logic [LenW-1:0] beats;
-  } llr_cmd_t;
-
   // A group whose prep has been issued and whose channel read waits for its half
   typedef struct packed {
     grp_ctx_t ctx;
@@ -225,7 +219,7 @@ module vol_seq
   vol_rd_cmd_t rd_la_q;
   logic rd_y_valid_q;
   logic rd_la_valid_q;
-  llr_cmd_t llr_cmd_q;
+  vol_llr_cmd_t llr_cmd_q;
   logic llr_req_q;
   logic llr_push;
 
@@ -458,7 +452,7 @@ module vol_seq
   logic llr_empty;
   logic llr_full;
   logic llr_pop;
-  llr_cmd_t llr_head;
+  vol_llr_cmd_t llr_head;
   // Only empty and full are used
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(LlrDepth+1)-1:0] llr_count;
@@ -469,7 +463,7 @@ module vol_seq
 
   vol_dma_fifo #(
       .Depth (LlrDepth),
-      .data_t(llr_cmd_t)
+      .data_t(vol_llr_cmd_t)
   ) u_llr_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -497,9 +491,7 @@ module vol_seq
 
   always_ff @(posedge clk_i) begin
     if (llr_pop) begin
-      wr_o.jseq  <= llr_head.jseq;
-      wr_o.addr  <= llr_head.addr;
-      wr_o.beats <= llr_head.beats;
+      wr_o <= llr_head;
     end
   end
 
