@@ -284,9 +284,9 @@ Trellis search), which costs passes only when ``P`` is not a power of two.
      - 4
 
 For example, (U, P) = (4, 4) at 4x4 16-QAM and U = P = 1 at 4x4 256-QAM both
-give ``L = 12``. At 256 lanes a four-layer RE can hold its search context
-for about 200 cycles, so a stream at ``L = 12`` can run at about 12.5 cycles
-per RE, set by the 16 contexts. ``make test`` (``tb_trellis_throughput``)
+give ``L = 12``. A four-layer RE can hold its search context for about 200
+cycles, so a stream at ``L = 12`` runs at about 12.5 cycles per RE at 256
+lanes and 12.6 at 64 lanes, set by the 16 contexts. ``make test`` (``tb_trellis_throughput``)
 measures 12.500 cycles per RE in long streams of both shapes, and of U = P = 1
 at 4x4 64-QAM, at NSYM 2 with one estimate per subcarrier and no purge, and
 12.000 in the use-case-2 stream at NSYM 1 with one estimate per two
