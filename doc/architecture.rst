@@ -1020,6 +1020,9 @@ Fixed-point formats
    * - Metric and cost
      - U16.4, saturating at ``2^20 - 1``
      - ``MetricW``
+   * - Lane and final metric
+     - U18.4, ``2^22 - 1`` for an idle lane
+     - ``FinalW``
    * - Inverse square root mantissa
      - U1.16 with a signed power-of-two exponent
      - ``IsqW``, ``IsqExpW``
@@ -1425,6 +1428,11 @@ Per RE, layer ``l < NT``, axis and level ``j < L``, ``vol_llr`` builds::
 ``la_b`` is the a priori byte of the bit (``|-128| = 128``). When
 ``APRIORI_EN = 0`` every ``w_b`` is 0. Costs of levels ``j >= L`` are 0.
 
+With ``K_in < 64``, every ``w_b`` is at most ``2^17``, so ``prior`` is at
+most ``2^19`` (four bits on an axis) and ``bias`` is below ``2^7``: the
+saturation never cuts a cost, and every cost holds the whole ``w_b`` of each
+bit that its level disfavours.
+
 Lanes
 -----
 
@@ -1437,15 +1445,35 @@ a parent metric, a partial sum ``part`` (S19.10, complex) and the level pair
     rI     = ltab[jI] + partI - cI
     rQ     = ltab[jQ] + partQ - cQ
     eI, eQ = sat(rnd(rI, 4), 15), sat(rnd(rQ, 4), 15)
-    metric = usat(parent + usat(rnd(eI^2 + eQ^2, 8), 20)
-                  + cost_I[jI] + cost_Q[jQ], 20)
+    dist   = usat(rnd(eI^2 + eQ^2, 8), 20)
+    cost   = cost_I[jI] + cost_Q[jQ]
+    metric = usat(parent + dist, 20) + cost        keep_parent = 0
+    metric = parent + usat(dist + cost, 20)        keep_parent = 1
 
-A saturated metric never becomes a minimum while an unsaturated one exists,
-because every other term only adds.
+The pass flag ``keep_parent`` is 1 for the depth-2 pass of exact mode only,
+whose parent already holds the reference layer's cost (Exact mode). In both
+forms the ceiling cuts the distance and the parent's distance, never the
+costs of the layer that gives the LLRs, so a final metric holds the whole
+cost of each of its reference layer's bits. A metric is below ``2^22 - 1``:
+with ``keep_parent = 0`` it is at most ``2^20 - 1 + 2 (2^20 - 1)``, and with
+``keep_parent = 1`` its parent is such a metric and the rest is below
+``2^20``. An idle lane
+gives ``2^22 - 1``, above every metric of a present path. Where a lane metric
+becomes the parent of a later depth (trellis mode), it is saturated at
+``2^20 - 1`` first, which gives ``usat(parent + dist + cost, 20)``.
+
+The lane forms both cases as one sum with a ceiling that depends on the
+case::
+
+    metric = min(parent + cost + dist, 2^20 - 1 + (keep_parent ? parent : cost))
+
+which adds no adder to the third stage: its compare takes a register in
+place of a constant.
 
 A lane takes three cycles (``LaneLatency``). The first registers the lane
-input beside the pass tables, the second forms the saturated residuals and the
-parent plus costs, and the third squares, sums, rounds and saturates. The
+input beside the pass tables, the second forms the saturated residuals, the
+parent plus costs and the ceiling, and the third squares, sums, rounds and
+takes the ceiling where the sum exceeds it. The
 sweep and the trellis drive present a pass, its tables and the lane inputs
 from logic, and the lane owner (sweep or search) selects between them in
 front of the lanes. The lane input register behind that select is the only
@@ -1489,19 +1517,21 @@ Lane results are indexed on a grid: grid index ``g = 16 jI + jQ``, and pass
 ``p`` of a depth carries grid indices ``p*LANES`` to ``(p+1)*LANES - 1`` with
 ``LANES`` the lane count of the build. With 256 lanes every modulation takes
 one pass per depth. Grid entries with ``jI >= L`` or ``jQ >= L`` are unused,
-their lanes are idle and their results read as the saturated metric. At
+their lanes are idle and their results read as ``2^22 - 1``. At
 ``NT = 1`` the metric of a level pair is one lane evaluation at depth 1 with a
 zero parent and zero partial sum. At ``NT = 2`` a second pass evaluates depth 2
 with the other layer sliced by decision feedback. For the level pair ``(jI, jQ)`` with amplitudes
 ``(aI, aQ)`` and ``s = aI + i aQ``::
 
-    m1   = lane(parent 0, part 0, (jI, jQ), depth 1)
+    m1   = lane(parent 0, part 0, (jI, jQ), depth 1)      keep_parent = 0
     z    = z0 - dfe * s                               (exact, complex)
     j2   = per part, the count of thresholds T_j (j = 1 .. L-1) with T_j <= z
     part = l_21 * s                                   (exact, complex)
-    m2   = lane(parent m1, part, (j2I, j2Q), depth 2)
+    m2   = lane(parent m1, part, (j2I, j2Q), depth 2)     keep_parent = 1
 
-The final metric of the level pair is ``m2``.
+The final metric of the level pair is ``m2``, which is
+``usat(dist_1, 20) + cost_ref + usat(dist_2 + cost_2, 20)``: the reference
+layer's cost ``cost_ref`` of depth 1 passes the depth-2 ceiling whole.
 
 The depth-2 cost of the sliced layer on one axis is ``w (a - z)^2 + P(a)``
 plus a constant, where ``w`` is the layer's weight after the bias cost and
@@ -1784,6 +1814,7 @@ of slot ``k`` (``0 <= k < S``) with symbol ``x`` at depth ``d`` of ordering
 
     parent = metric of slot k
     part   = sat(sum_{j<d} l_dj * s_j, 29)     per part, exact products and sum
+    keep_parent = 0
     c      = c_d,   ltab[j] = l_dd * a_j,   costs of layer pi_d
 
 where ``s_j`` are the slot's symbols and ``l``, ``c`` are taken as the step
@@ -1841,14 +1872,17 @@ Last depth
 ~~~~~~~~~~
 
 At the last depth of ordering ``t`` every one of the ``M`` symbols keeps the
-least metric of its present extended paths, whether purged or not. Every
+least lane metric of its present extended paths, whether purged or not. At
+every other depth a slot's metric is the lane metric saturated at
+``2^20 - 1`` (Lanes), and the ranking and the purge read that metric. Every
 symbol has at least one present path, so every bit of the reference layer
 sees both hypotheses. These ``M`` metrics are the ordering's final metrics,
 indexed on the grid of Exact mode and reduced to LLRs as in LLR output.
 
-With ``PURGE_EN = 1``, a symbol whose least metric exceeds ``T_t`` counts as
-one recovery, except the best symbol of each state (least metric, ties to the
-lower sub-node), whose path is never purged. The count does not depend on the
+With ``PURGE_EN = 1``, a symbol whose least metric, saturated at
+``2^20 - 1``, exceeds ``T_t`` counts as one recovery, except the best symbol
+of each state (least metric, ties to the lower sub-node), whose path is never
+purged. The count does not depend on the
 tie rule, because it is, per state, the number of its symbols above ``T_t``
 less one when all of them are. The recoveries of every ordering of an RE are
 added and reported to ``vol_mon``.
@@ -1858,9 +1892,9 @@ metrics of the ``M`` symbols, as in exact mode at ``NT = 1``.
 
 The last-depth unit (``vol_trellis_last``) folds the lanes of each pass to
 one least metric per symbol and keeps the least over the passes in a grid of
-256 metrics. An absent path enters the folds with the saturated metric, so a
-key needs no absent bit. It can then tie only a present path at the ceiling,
-whose metric is the same, and every symbol has a present path. The final
+256 metrics. An absent path enters the folds with ``2^22 - 1``, above every
+metric of a present path, so a key needs no absent bit, and every symbol has
+a present path. The final
 passes (``vol_trellis_out``) send the first lane-wide part of the grid in the
 cycle that the grid is complete and keep only the rest for the passes that
 follow. At 256 lanes a grid takes one pass and nothing is kept. The drive
@@ -2156,10 +2190,12 @@ For each axis and level ``j`` of the layer, with the amplitude ``a_j``::
 
     d      = xt - 1024 a_j
     lin[j] = usat(rnd(w * d^2, 28), 20)
-    min[j] = usat(lin[j] + prior[j], 20)
+    min[j] = lin[j] + prior[j]
 
 where ``prior[j]`` is the a priori part of the cost table (the bias term is
-not used in linear mode, because ``xt`` is already unbiased). The LLRs of the
+not used in linear mode, because ``xt`` is already unbiased). As in the
+lanes, the ceiling cuts the distance only, so ``min[j]`` holds the whole
+prior and stays below ``2^20 + 2^19``. The LLRs of the
 layer's bits on that axis follow LLR output with these per-PAM minima, since
 the terms of the other axis cancel in every difference. Erasure, clip
 scale-down, extrinsic output and saturation are those of the other modes.
@@ -2184,23 +2220,18 @@ For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
     delta = min over levels j whose bit b is 1 of min[j]
             - min over levels j whose bit b is 0 of min[j]
     x     = rnd(delta * K_out, 18)
-    x     = x - la_b                when APRIORI_EN = 1 and carry < 2^20 - 1
+    x     = x - la_b                                  when APRIORI_EN = 1
     x     = sign(x) (|x| >> CLIP_SHIFT)               when the RE is clipped
     llr   = 0 when layer l is erased, else min(max(x, -127), 127)
 
-where ``carry`` is the minimum of the bit value that ``la_b`` disfavours: the
-bit-1 minimum when ``la_b > 0`` and the bit-0 minimum when ``la_b < 0``
-(nothing is subtracted when ``la_b = 0``). That minimum holds the bit's own
-prior cost ``w_b``, which every candidate of that bit value carries, so in
-max-log it cancels against ``la_b``. A minimum at the metric ceiling can have
-lost part of ``w_b`` to saturation, for example when every channel term
-saturates under a clamped noise level, and subtracting ``la_b`` would then
-return the negation of the decoder's own belief. Skipping the subtraction
-there keeps every output independent of the bit's own a priori LLR in all
-three modes, and changes no output whose carrying minimum is below the ceiling.
-``vol_llr_out`` compares the carrying minimum with the ceiling in the stage
-that forms ``delta`` and carries one flag per bit beside it to the rounding
-sum, so the rule adds no cycle.
+The minima are ``FinalW`` wide, and a level with no metric (``j >= L``)
+reads ``2^22 - 1``. Every candidate whose bit ``b`` has the value that
+``la_b`` disfavours carries the bit's own prior cost ``w_b`` whole in its
+final metric (Cost tables, Lanes, Exact mode, Linear mode), and no other
+candidate carries it, so ``delta`` holds ``w_b`` exactly with the sign of
+``la_b``, and in max-log it cancels against ``la_b``. Apart from the
+rounding of ``w_b``, ``K_in`` and ``K_out``, every output is therefore
+independent of the bit's own a priori LLR in all three modes.
 
 The sweep and the trellis search deliver the final passes of one RE before
 any final pass of the next RE, in the order in which the REs left the cost

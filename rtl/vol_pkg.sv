@@ -121,6 +121,11 @@ package vol_pkg;
   localparam int unsigned MetricFrac = 4;
   localparam int unsigned LinWeightW = 24;  // U12.12 linear-mode weight
   localparam logic [MetricW-1:0] MetricMax = '1;
+  // U18.4 lane and final metric: a saturated distance plus the whole costs of one layer, or a
+  // depth-1 metric of exact mode plus a saturated distance and costs. Every present path stays
+  // below FinalMax, which an idle lane and an absent path take.
+  localparam int unsigned FinalW = MetricW + 2;
+  localparam logic [FinalW-1:0] FinalMax = '1;
 
   localparam int unsigned IsqW = 17;  // U1.16 inverse square root mantissa
   localparam int unsigned IsqExpW = 6;  // signed power of two
@@ -812,6 +817,7 @@ package vol_pkg;
     logic [3:0] pass;  // pass index within the depth
     logic final_pass;  // metrics are per reference label and go to the LLR unit
     logic last_pass;  // last final pass of the ordering
+    logic keep_parent;  // parent + usat(distance + costs), else usat(parent + distance) + costs
     logic [1:0][CW-1:0] c;
     logic [MaxLevels-1:0][ProdW-1:0] ltab;  // l_ii times level j
     logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;  // this depth's layer, [axis][level]
@@ -822,7 +828,7 @@ package vol_pkg;
     logic valid;
     logic [LevelW-1:0] lev_i;
     logic [LevelW-1:0] lev_q;
-    logic [MetricW-1:0] parent;
+    logic [FinalW-1:0] parent;  // below 2^20 but at the depth-2 pass of exact mode
     logic [1:0][ProdW-1:0] part;  // partial sum of earlier depths
   } vol_lane_in_t;
 

@@ -173,12 +173,12 @@ module vol_top
 
   logic trellis_res_valid;
   vol_pass_t trellis_res_pass;
-  logic [Cfg.lanes-1:0][MetricW-1:0] trellis_res_metric;
+  logic [Cfg.lanes-1:0][FinalW-1:0] trellis_res_metric;
 
   logic trellis_llr_final_valid;
   vol_pass_t trellis_llr_final_pass;
   vol_llr_ctx_t trellis_llr_final_ctx;
-  logic [Cfg.lanes-1:0][MetricW-1:0] trellis_llr_final_metric;
+  logic [Cfg.lanes-1:0][FinalW-1:0] trellis_llr_final_metric;
   logic llr_re_credit;
 
   logic sweep_llr_ctx_valid;
