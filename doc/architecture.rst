@@ -2231,7 +2231,11 @@ final metric (Cost tables, Lanes, Exact mode, Linear mode), and no other
 candidate carries it, so ``delta`` holds ``w_b`` exactly with the sign of
 ``la_b``, and in max-log it cancels against ``la_b``. Apart from the
 rounding of ``w_b``, ``K_in`` and ``K_out``, every output is therefore
-independent of the bit's own a priori LLR in all three modes.
+independent of the bit's own a priori LLR in all three modes. The one
+exception is the purge of trellis mode (``PURGE_EN = 1``): its threshold
+``T_t`` is the metric of the nearest-symbol vector and holds the reference
+layer's prior cost at its nearest symbol, so a bit's own prior can change
+which paths are purged and, through them, its output.
 
 The sweep and the trellis search deliver the final passes of one RE before
 any final pass of the next RE, in the order in which the REs left the cost
