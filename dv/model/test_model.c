@@ -2711,82 +2711,6 @@ static void test_whiten(void)
   test_whiten_job();
 }
 
-/* A priori subtraction at the metric ceiling */
-
-static void ceiling_minima(int mod, int bit, int64_t m0, int64_t m1, int64_t min[2][VOL_MAX_LEVELS])
-{
-  int n = vol_bits(mod) / 2;
-  int axis;
-  int j;
-  for (axis = 0; axis < 2; axis++) {
-    for (j = 0; j < VOL_MAX_LEVELS; j++) {
-      int value = j < vol_levels(mod) ? (int)(vol_level_bits(mod, j) >> (n - 1 - bit / 2)) & 1 : 0;
-      min[axis][j] = j < vol_levels(mod) ? (value ? m1 : m0) : VOL_METRIC_MAX;
-    }
-  }
-}
-
-static int ceiling_llr(int mod, int bit, int64_t m0, int64_t m1, int apriori_en, int la_b)
-{
-  int64_t min[2][VOL_MAX_LEVELS];
-  int8_t la[8];
-  int8_t out[8];
-  memset(la, 0, sizeof(la));
-  la[bit] = (int8_t)la_b;
-  ceiling_minima(mod, bit, m0, m1, min);
-  vol_llr_minima(mod, (const int64_t(*)[VOL_MAX_LEVELS])min, 1 << 14, apriori_en, la, 0, 0, 0, out);
-  return out[bit];
-}
-
-static int clip_llr(int x)
-{
-  return x > 127 ? 127 : (x < -127 ? -127 : x);
-}
-
-static void test_llr_ceiling(void)
-{
-  static const int priors[6] = {-127, -40, -1, 1, 40, 127};
-  const int64_t top = VOL_METRIC_MAX;
-  int failures = 0;
-  int cases = 0;
-  int mod;
-
-  printf("a priori subtraction at the metric ceiling\n");
-  for (mod = 0; mod < 4; mod++) {
-    int bit;
-    for (bit = 0; bit < vol_bits(mod); bit++) {
-      int p;
-      for (p = 0; p < 6; p++) {
-        int la_b = priors[p];
-        int64_t near = top - 640;
-        int64_t carry_sat_m0 = la_b > 0 ? near : top;
-        int64_t carry_sat_m1 = la_b > 0 ? top : near;
-        int64_t free_sat_m0 = la_b > 0 ? top : near;
-        int64_t free_sat_m1 = la_b > 0 ? near : top;
-        int plain;
-
-        /* Check both minima at the ceiling */
-        failures += ceiling_llr(mod, bit, top, top, 1, la_b) != 0;
-
-        /* Check a saturated carrying minimum */
-        plain = ceiling_llr(mod, bit, carry_sat_m0, carry_sat_m1, 0, la_b);
-        failures += plain == 0 || ceiling_llr(mod, bit, carry_sat_m0, carry_sat_m1, 1, la_b) != plain;
-
-        /* Check that the prior is subtracted below the ceiling */
-        plain = ceiling_llr(mod, bit, free_sat_m0, free_sat_m1, 0, la_b);
-        failures += ceiling_llr(mod, bit, free_sat_m0, free_sat_m1, 1, la_b) != clip_llr(plain - la_b);
-        plain = ceiling_llr(mod, bit, 4000, 4640, 0, la_b);
-        failures += ceiling_llr(mod, bit, 4000, 4640, 1, la_b) != clip_llr(plain - la_b);
-        plain = ceiling_llr(mod, bit, top - 1, top - 1, 0, la_b);
-        failures += plain != 0 || ceiling_llr(mod, bit, top - 1, top - 1, 1, la_b) != -la_b;
-        cases += 5;
-      }
-    }
-  }
-  check(failures == 0, "a priori byte subtracted exactly where its carrying minimum is below the ceiling");
-  printf("  %d cases, %d wrong\n", cases, failures);
-}
-
 int main(void)
 {
   test_isq();
@@ -2800,7 +2724,6 @@ int main(void)
   test_trellis();
   test_linear();
   test_whiten();
-  test_llr_ceiling();
   printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

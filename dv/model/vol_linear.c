@@ -39,11 +39,11 @@ void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2]
       int64_t d = x - 1024 * (int64_t)(2 * j - (levels - 1));
       int64_t lin;
       if (j >= levels) {
-        min[axis][j] = VOL_METRIC_MAX;
+        min[axis][j] = VOL_FINAL_MAX;
         continue;
       }
       lin = vol_usat(vol_rnd(w * d * d, 28), 20);
-      min[axis][j] = vol_usat(lin + prior[axis][j], 20);
+      min[axis][j] = lin + prior[axis][j];
     }
   }
 }

@@ -17,6 +17,7 @@ extern "C" {
 #define VOL_GRID 256
 #define VOL_GROUP_SC 48
 #define VOL_METRIC_MAX ((1 << 20) - 1)
+#define VOL_FINAL_MAX ((1 << 22) - 1)
 
 #define VOL_MODE_EXACT 0
 #define VOL_MODE_TRELLIS 1
@@ -241,9 +242,9 @@ void vol_mf_solve(const vol_order_t *ord, int mode, int nt, int mod, const vol_c
                   vol_target_t *out);
 /* Cost tables of one RE, la holds NT*q a priori bytes or is NULL */
 void vol_costs(int nt, int mod, const vol_grp_const_t *gc, int apriori_en, const int8_t *la, vol_costs_t *out);
-/* One lane evaluation, ltab from the depth's diagonal entry */
-int64_t vol_lane(int64_t parent, vol_cplx_t part, vol_cplx_t c, int64_t l_diag, int a_i, int a_q, int64_t cost_i,
-                 int64_t cost_q);
+/* One lane evaluation, ltab from the depth's diagonal entry, the parent outside the ceiling when keep_parent is 1 */
+int64_t vol_lane(int64_t parent, int keep_parent, vol_cplx_t part, vol_cplx_t c, int64_t l_diag, int a_i, int a_q,
+                 int64_t cost_i, int64_t cost_q);
 /* Slice thresholds of one exact-mode ordering at NT = 2, from winv and the sliced layer's a priori costs */
 void vol_slice_thresholds(int mod, const vol_order_t *ord, const vol_costs_t *costs, vol_slice_t *out);
 /* Slice thresholds of one axis from prior[L] and winv, T_j in th[j] for j = 1 .. L-1 */
@@ -251,7 +252,7 @@ void vol_slice_axis(int mod, int64_t winv_m, int winv_e, const int64_t prior[VOL
                     int64_t th[VOL_MAX_LEVELS]);
 /* Level index that the slice takes for z, the count of thresholds T_j <= z */
 int vol_slice_level(int mod, const int64_t th[VOL_MAX_LEVELS], int64_t z);
-/* Exact-mode grid metrics of one ordering (index 16 jI + jQ, unused entries saturated), slice unused at NT = 1 */
+/* Exact-mode grid metrics of one ordering (index 16 jI + jQ, unused entries VOL_FINAL_MAX), slice unused at NT = 1 */
 void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target_t *tgt, const vol_costs_t *costs,
                        const vol_slice_t *slice, int64_t metric[VOL_GRID]);
 /* LLR bytes of one layer from its reference ordering's grid metrics */
@@ -283,7 +284,7 @@ typedef struct {
 
 /* Final metrics and recoveries of one trellis RE */
 typedef struct {
-  int64_t metric[4][256];                 /* [ordering][16*jI+jQ], unused VOL_METRIC_MAX */
+  int64_t metric[4][256];                 /* [ordering][16*jI+jQ], unused VOL_FINAL_MAX */
   int recoveries;
 } vol_trellis_re_out_t;
 
@@ -309,7 +310,7 @@ int vol_model_exhaustive(void);                          /* the setting of vol_m
 
 /* Unbiased estimate xt (S6.10) and weight w (U16.4) of one layer from its pivot (U16.8) and sh */
 void vol_linear_estimate(int64_t pivot, vol_cplx_t sh, int64_t mcq2, vol_cplx_t *xt, int64_t *w);
-/* Per-PAM minima [axis][level] of one layer from xt, w and its a priori costs, unused levels saturated */
+/* Per-PAM minima [axis][level] of one layer from xt, w and its a priori costs, unused levels VOL_FINAL_MAX */
 void vol_linear_minima(int mod, vol_cplx_t xt, int64_t w, const int64_t prior[2][VOL_MAX_LEVELS],
                        int64_t min[2][VOL_MAX_LEVELS]);
 /* LLR bytes of one layer from its per-PAM minima, by the rule of vol_llr_layer */

@@ -628,15 +628,21 @@ void vol_costs(int nt, int mod, const vol_grp_const_t *gc, int apriori_en, const
 
 /* Lanes and exact mode */
 
-int64_t vol_lane(int64_t parent, vol_cplx_t part, vol_cplx_t c, int64_t l_diag, int a_i, int a_q, int64_t cost_i,
-                 int64_t cost_q)
+int64_t vol_lane(int64_t parent, int keep_parent, vol_cplx_t part, vol_cplx_t c, int64_t l_diag, int a_i, int a_q,
+                 int64_t cost_i, int64_t cost_q)
 {
   int64_t r_i = l_diag * a_i + part.re - c.re;
   int64_t r_q = l_diag * a_q + part.im - c.im;
   int64_t e_i = vol_sat(vol_rnd(r_i, 4), 15);
   int64_t e_q = vol_sat(vol_rnd(r_q, 4), 15);
-  int64_t sq = vol_usat(vol_rnd(e_i * e_i + e_q * e_q, 8), 20);
-  return vol_usat(parent + sq + cost_i + cost_q, 20);
+  int64_t dist = vol_usat(vol_rnd(e_i * e_i + e_q * e_q, 8), 20);
+  int64_t cost = cost_i + cost_q;
+
+  /* Keep the reference layer's costs out of the ceiling */
+  if (keep_parent) {
+    return parent + vol_usat(dist + cost, 20);
+  }
+  return vol_usat(parent + dist, 20) + cost;
 }
 
 void vol_slice_axis(int mod, int64_t winv_m, int winv_e, const int64_t prior[VOL_MAX_LEVELS],
@@ -718,10 +724,10 @@ void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target
       int j2_q;
 
       if (j_i >= levels || j_q >= levels) {
-        metric[g] = VOL_METRIC_MAX;
+        metric[g] = VOL_FINAL_MAX;
         continue;
       }
-      m1 = vol_lane(0, zero, tgt->c[0], ord->l[0][0].re, a_i, a_q, costs->cost[ref][0][j_i],
+      m1 = vol_lane(0, 0, zero, tgt->c[0], ord->l[0][0].re, a_i, a_q, costs->cost[ref][0][j_i],
                     costs->cost[ref][1][j_q]);
       if (nt == 1) {
         metric[g] = m1;
@@ -737,8 +743,8 @@ void vol_sweep_metrics(int nt, int mod, const vol_order_t *ord, const vol_target
       j2_i = vol_slice_level(mod, slice->t[0], z.re);
       j2_q = vol_slice_level(mod, slice->t[1], z.im);
       part = cmul(ord->l[1][0], s);
-      metric[g] = vol_lane(m1, part, tgt->c[1], ord->l[1][1].re, 2 * j2_i - (levels - 1), 2 * j2_q - (levels - 1),
-                           costs->cost[other][0][j2_i], costs->cost[other][1][j2_q]);
+      metric[g] = vol_lane(m1, 1, part, tgt->c[1], ord->l[1][1].re, 2 * j2_i - (levels - 1),
+                           2 * j2_q - (levels - 1), costs->cost[other][0][j2_i], costs->cost[other][1][j2_q]);
     }
   }
 }
@@ -756,8 +762,8 @@ void vol_llr_minima(int mod, const int64_t min[2][VOL_MAX_LEVELS], int64_t kout,
   for (b = 0; b < q; b++) {
     int axis = b & 1;
     int i = b / 2;
-    int64_t min1 = VOL_METRIC_MAX;
-    int64_t min0 = VOL_METRIC_MAX;
+    int64_t min1 = VOL_FINAL_MAX;
+    int64_t min0 = VOL_FINAL_MAX;
     int64_t x;
     int j;
 
@@ -770,13 +776,8 @@ void vol_llr_minima(int mod, const int64_t min[2][VOL_MAX_LEVELS], int64_t kout,
       }
     }
     x = vol_rnd((min1 - min0) * kout, 18);
-
-    /* Subtract the prior only where its own cost survived saturation */
-    if (apriori_en && la_layer && la_layer[b] != 0) {
-      int64_t carry = la_layer[b] > 0 ? min1 : min0;
-      if (carry < VOL_METRIC_MAX) {
-        x -= la_layer[b];
-      }
+    if (apriori_en && la_layer) {
+      x -= la_layer[b];
     }
     if (clipped) {
       x = x < 0 ? -((-x) >> clip_shift) : x >> clip_shift;
@@ -798,8 +799,8 @@ void vol_llr_layer(int mod, const int64_t metric[VOL_GRID], int64_t kout, int ap
 
   /* Reduce to per-PAM minima */
   for (j_i = 0; j_i < VOL_MAX_LEVELS; j_i++) {
-    min_axis[0][j_i] = VOL_METRIC_MAX;
-    min_axis[1][j_i] = VOL_METRIC_MAX;
+    min_axis[0][j_i] = VOL_FINAL_MAX;
+    min_axis[1][j_i] = VOL_FINAL_MAX;
   }
   for (j_i = 0; j_i < levels; j_i++) {
     for (j_q = 0; j_q < levels; j_q++) {

@@ -69,7 +69,7 @@ static void trellis_empty(vol_trellis_re_out_t *out)
   int g;
   for (t = 0; t < VOL_MAX_ORDERS; t++) {
     for (g = 0; g < VOL_GRID; g++) {
-      out->metric[t][g] = VOL_METRIC_MAX;
+      out->metric[t][g] = VOL_FINAL_MAX;
     }
   }
   out->recoveries = 0;
@@ -136,7 +136,7 @@ static vol_cplx_t trellis_part(const trellis_job_t *job, int src, int d, const i
   return part;
 }
 
-/* Metric of a path of ordering t extended by label[d] at depth d */
+/* Lane metric of a path of ordering t extended by label[d] at depth d, before any ceiling */
 static int64_t trellis_extend(const trellis_job_t *job, int t, int d, int64_t parent, const int *label)
 {
   const vol_trellis_re_in_t *in = job->in;
@@ -152,7 +152,8 @@ static int64_t trellis_extend(const trellis_job_t *job, int t, int d, int64_t pa
   c.re = in->c[src][d][0];
   c.im = in->c[src][d][1];
   trellis_levels(job, label[d], &a_i, &a_q, &j_i, &j_q);
-  return vol_lane(parent, part, c, in->l_diag[src][d], a_i, a_q, in->cost[layer][0][j_i], in->cost[layer][1][j_q]);
+  return vol_lane(parent, 0, part, c, in->l_diag[src][d], a_i, a_q, in->cost[layer][0][j_i],
+                  in->cost[layer][1][j_q]);
 }
 
 /* Thresholds */
@@ -256,14 +257,14 @@ static int trellis_select(const trellis_job_t *job, int t, int d, int purge_en, 
     int v;
     int rank;
 
-    /* Extend every slot by every symbol of the state */
+    /* Extend every slot by every symbol of the state, saturating the metrics of the next slots */
     for (k = 0; k < count; k++) {
       for (v = 0; v < job->sub_nodes; v++) {
         int label[VOL_MAX_LAYERS];
         memcpy(label, slots[k].label, sizeof(label));
         label[d] = s * job->sub_nodes + v;
         paths[n].absent = !slots[k].present;
-        paths[n].metric = trellis_extend(job, t, d, slots[k].metric, label);
+        paths[n].metric = vol_usat(trellis_extend(job, t, d, slots[k].metric, label), 20);
         paths[n].slot = k;
         paths[n].sub_node = v;
         n++;
@@ -304,7 +305,7 @@ static int trellis_last(const trellis_job_t *job, int t, int purge_en, const tre
     int j_i;
     int j_q;
 
-    least[x] = -1;
+    least[x] = VOL_FINAL_MAX;
     for (k = 0; k < count; k++) {
       int label[VOL_MAX_LAYERS];
       int64_t m;
@@ -314,23 +315,20 @@ static int trellis_last(const trellis_job_t *job, int t, int purge_en, const tre
       memcpy(label, slots[k].label, sizeof(label));
       label[d] = x;
       m = trellis_extend(job, t, d, slots[k].metric, label);
-      if (least[x] < 0 || m < least[x]) {
+      if (m < least[x]) {
         least[x] = m;
       }
-    }
-    if (least[x] < 0) {
-      least[x] = VOL_METRIC_MAX;
     }
     trellis_levels(job, x, &a_i, &a_q, &j_i, &j_q);
     metric[16 * j_i + j_q] = least[x];
   }
 
-  /* Count the symbols above the threshold, less the best of a state that has all of them above */
+  /* Count the symbols whose saturated metric is above the threshold, less the best of a state with all above */
   if (purge_en) {
     for (s = 0; s < job->states; s++) {
       int above = 0;
       for (x = s * job->sub_nodes; x < (s + 1) * job->sub_nodes; x++) {
-        above += least[x] > threshold;
+        above += vol_usat(least[x], 20) > threshold;
       }
       recoveries += above == job->sub_nodes ? above - 1 : above;
     }
@@ -379,7 +377,7 @@ static void trellis_every(const trellis_job_t *job, int t, int d, int64_t parent
         least[x] = m;
       }
     } else {
-      trellis_every(job, t, d + 1, m, label, least);
+      trellis_every(job, t, d + 1, vol_usat(m, 20), label, least);
     }
   }
 }
@@ -398,7 +396,7 @@ void vol_trellis_re_exhaustive(const vol_trellis_re_in_t *in, vol_trellis_re_out
     int x;
 
     for (x = 0; x < job.points; x++) {
-      least[x] = VOL_METRIC_MAX;
+      least[x] = VOL_FINAL_MAX;
     }
     trellis_every(&job, t, 0, 0, label, least);
     for (x = 0; x < job.points; x++) {
