@@ -2711,6 +2711,529 @@ static void test_whiten(void)
   test_whiten_job();
 }
 
+/* A priori input against saturated distances */
+
+#define PRIOR_SC 12
+#define PRIOR_SYM 2
+#define PRIOR_RES (PRIOR_SC * PRIOR_SYM)
+#define PRIOR_FLOOR 0x040000u
+
+enum { PRIOR_NEAR, PRIOR_FAR, PRIOR_CLAMPED, PRIOR_KINDS };
+
+/* Write a one-group job of the given input class, leaving the a priori bytes to prior_run */
+static void prior_fill(const job_args_t *a, int kind)
+{
+  int levels = vol_levels(a->mod);
+  int q = vol_bits(a->mod);
+  double cq = 1.0 / sqrt(2.0 * (levels * levels - 1) / 3.0);
+  double amp = kind == PRIOR_NEAR ? TRELLIS_AMP : 300.0;
+  double n0 = TRELLIS_AMP * TRELLIS_AMP * 0.25;
+  double h[PRIOR_SC][4][4][2];
+  int sc;
+  int sym;
+  int r;
+  int l;
+
+  vol_mem_clear();
+  vol_exp_clear();
+
+  /* Set the covariance: 6 dB, a small white level, or zero for the clamp */
+  if (kind == PRIOR_NEAR) {
+    put_group(0, (int)(n0 / 256.0 + 0.5), 0, 8);
+  } else {
+    put_group(0, kind == PRIOR_FAR ? 4000 : 0, 0, 0);
+  }
+
+  for (sc = 0; sc < a->nsc; sc++) {
+    for (r = 0; r < a->nr; r++) {
+      for (l = 0; l < a->nt; l++) {
+        h[sc][r][l][0] = floor(gauss() * amp / sqrt(2.0) + 0.5);
+        h[sc][r][l][1] = floor(gauss() * amp / sqrt(2.0) + 0.5);
+        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[sc][r][l][0],
+                (int)h[sc][r][l][1]);
+      }
+    }
+  }
+
+  for (sym = 0; sym < a->nsym; sym++) {
+    for (sc = 0; sc < a->nsc; sc++) {
+      int a_i[4];
+      int a_q[4];
+      for (l = 0; l < a->nt; l++) {
+        vol_map(a->mod, (unsigned)(rand() % (1 << q)), &a_i[l], &a_q[l]);
+      }
+      for (r = 0; r < a->nr; r++) {
+        double y_re = 8000.0 * gauss();
+        double y_im = 8000.0 * gauss();
+        if (kind == PRIOR_NEAR) {
+          y_re = gauss() * sqrt(n0 / 2.0);
+          y_im = gauss() * sqrt(n0 / 2.0);
+          for (l = 0; l < a->nt; l++) {
+            y_re += cq * (h[sc][r][l][0] * a_i[l] - h[sc][r][l][1] * a_q[l]);
+            y_im += cq * (h[sc][r][l][0] * a_q[l] + h[sc][r][l][1] * a_i[l]);
+          }
+        }
+        wr_cplx(Y_BASE + (((uint64_t)sym * a->nsc + sc) * a->nr + r) * 4, (int)vol_sat((int64_t)floor(y_re + 0.5), 16),
+                (int)vol_sat((int64_t)floor(y_im + 0.5), 16));
+      }
+    }
+  }
+}
+
+/* Run the job with the given a priori bytes and read its LLRs, returns the status code */
+static int prior_run(const job_args_t *a, int u, int p, int purge_en, const int8_t *la, int8_t *llr)
+{
+  int n = a->nsym * a->nsc * a->nt * vol_bits(a->mod);
+  int code;
+  int i;
+
+  for (i = 0; i < n; i++) {
+    vol_mem_wr(LA_BASE + (uint64_t)i, (uint8_t)la[i]);
+  }
+  vol_exp_clear();
+  code = vol_model_job(a->tag, shape_word(a) | ((uint32_t)purge_en << 21), (uint32_t)u | ((uint32_t)p << 8),
+                       size_word(a), (uint32_t)a->llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
+                       a->status_addr, a->pivot_floor, a->n0_floor, 0x400, a->clip_level, a->clip_shift, 0);
+  linear_read(a, llr);
+  return code;
+}
+
+static int prior_gap(int x, int y)
+{
+  return x > y ? x - y : y - x;
+}
+
+typedef struct {
+  long runs;
+  long failed_runs;
+  long bits;
+  long own_moved;
+  int own_worst;
+  long other_moved;
+  long outputs;
+  long zero;
+} prior_count_t;
+
+/* Give every RE one nonzero byte per run, at most eight runs that reach every bit, and compare them with the run
+   where every byte is 0 */
+static void prior_compare(const job_args_t *a, int u, int p, int purge_en, prior_count_t *c)
+{
+  static const int extremes[4] = {-128, 127, -1, 1};
+  static int8_t la[PRIOR_RES * 32];
+  static int8_t base[PRIOR_RES * 32];
+  static int8_t out[PRIOR_RES * 32];
+  int per_re = a->nt * vol_bits(a->mod);
+  int res = a->nsym * a->nsc;
+  int rounds = per_re < 8 ? per_re : 8;
+  int round;
+  int re;
+  int i;
+
+  /* Run every byte at 0 */
+  memset(la, 0, sizeof(la));
+  c->runs++;
+  c->failed_runs += prior_run(a, u, p, purge_en, la, base) != VOL_STATUS_OK;
+  for (i = 0; i < res * per_re; i++) {
+    c->outputs++;
+    c->zero += base[i] == 0;
+  }
+
+  for (round = 0; round < rounds; round++) {
+    memset(la, 0, sizeof(la));
+    for (re = 0; re < res; re++) {
+      int value = re % 3 == 0 ? extremes[(re / 3 + round) % 4] : rand() % 255 - 127;
+      la[re * per_re + (re * rounds + round) % per_re] = (int8_t)(value == 0 ? -128 : value);
+    }
+    c->runs++;
+    c->failed_runs += prior_run(a, u, p, purge_en, la, out) != VOL_STATUS_OK;
+
+    /* Hold the bit with the byte to its plain output, and look for other bits that its prior moves */
+    for (re = 0; re < res; re++) {
+      int own = re * per_re + (re * rounds + round) % per_re;
+      int gap = prior_gap(out[own], base[own]);
+      int moved = 0;
+      c->bits++;
+      c->own_moved += gap > 1;
+      c->own_worst = gap > c->own_worst ? gap : c->own_worst;
+      for (i = re * per_re; i < (re + 1) * per_re; i++) {
+        moved |= i != own && prior_gap(out[i], base[i]) > 1;
+      }
+      c->other_moved += moved;
+    }
+  }
+}
+
+/* One QPSK layer whose samples no candidate explains, at a clamped noise level */
+static void test_prior_filed(void)
+{
+  static const int bytes[5][2] = {{0, 0}, {0, 100}, {0, -100}, {60, 0}, {100, 0}};
+  static const char *const names[3] = {"exact", "trellis", "linear"};
+  int8_t llr[PRIOR_SC * 2];
+  job_args_t a;
+  int mode;
+  char what[200];
+
+  printf("a priori input, NT=1 NR=2 QPSK, channel (-10, 210) (0, 470), samples (20900, 12500) (3700, -5600)\n");
+  for (mode = 0; mode < 3; mode++) {
+    int worst = 0;
+    int code;
+    int sc;
+
+    default_args(&a);
+    a.mode = mode;
+    a.apriori = 1;
+    a.llr_scale = 0x80;
+    a.n0_floor = PRIOR_FLOOR;
+    vol_mem_clear();
+    vol_exp_clear();
+    put_group(0, 1000, 0, 0);
+    for (sc = 0; sc < a.nsc; sc++) {
+      wr_cplx(CH_BASE + (uint64_t)sc * 32, -10, 210);
+      wr_cplx(CH_BASE + (uint64_t)sc * 32 + 4, 0, 470);
+      wr_cplx(Y_BASE + (uint64_t)sc * 8, 20900, 12500);
+      wr_cplx(Y_BASE + (uint64_t)sc * 8 + 4, 3700, -5600);
+      vol_mem_wr(LA_BASE + (uint64_t)sc * 2, (uint8_t)bytes[sc % 5][0]);
+      vol_mem_wr(LA_BASE + (uint64_t)sc * 2 + 1, (uint8_t)bytes[sc % 5][1]);
+    }
+    code = vol_model_job(a.tag, shape_word(&a), 4 | (1 << 8), size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE,
+                         Y_BASE, LA_BASE, LLR_BASE, a.status_addr, a.pivot_floor, a.n0_floor, 0x400, a.clip_level,
+                         a.clip_shift, 0);
+    linear_read(&a, llr);
+
+    /* Compare the bit that carries each nonzero byte with RE 0, whose bytes are 0 */
+    printf("  %s: bytes (0, 0) give (%d, %d)", names[mode], llr[0], llr[1]);
+    for (sc = 1; sc < 5; sc++) {
+      int bit = bytes[sc][0] != 0 ? 0 : 1;
+      int gap = prior_gap(llr[2 * sc + bit], llr[bit]);
+      worst = gap > worst ? gap : worst;
+      printf(", (%d, %d) give (%d, %d)", bytes[sc][0], bytes[sc][1], llr[2 * sc], llr[2 * sc + 1]);
+    }
+    printf("\n");
+    snprintf(what, sizeof(what), "%s: the bit with the nonzero byte moves by %d from the run without a priori input",
+             names[mode], worst);
+    check(code == VOL_STATUS_OK && vol_model_last_count(VOL_COUNT_CLAMPS) == 1 && worst <= 1, what);
+    printf("  %s, N0 clamped in %d group\n", what, vol_model_last_count(VOL_COUNT_CLAMPS));
+  }
+}
+
+/* One bit's own byte against every byte 0 on random and hostile REs of every mode */
+static void test_prior_own(void)
+{
+  static const int scales[4] = {0x10, 0x80, 0x01, 0xFF};
+  static const char *const names[3] = {"exact", "trellis", "linear"};
+  job_args_t a;
+  int mode;
+  int config = 0;
+  char what[200];
+
+  printf("a priori input of one bit against none, every mode, kind and bit, purge off\n");
+  srand(21);
+  for (mode = 0; mode < 3; mode++) {
+    int nt;
+    for (nt = 1; nt <= (mode == VOL_MODE_EXACT ? 2 : 4); nt++) {
+      int mod;
+      for (mod = 0; mod < 4; mod++) {
+        prior_count_t count;
+        prior_count_t purged;
+        int kind;
+        int crossed = mod > 0 || (nt > 1 && mode != VOL_MODE_LINEAR);
+
+        memset(&count, 0, sizeof(count));
+        memset(&purged, 0, sizeof(purged));
+        for (kind = 0; kind < PRIOR_KINDS; kind++) {
+          default_args(&a);
+          a.mode = mode;
+          a.nt = nt;
+          a.nr = 4;
+          a.mod = mod;
+          a.apriori = 1;
+          a.nsc = PRIOR_SC;
+          a.nsym = PRIOR_SYM;
+          a.n0_floor = PRIOR_FLOOR;
+          a.llr_scale = scales[config++ % 4];
+          prior_fill(&a, kind);
+          prior_compare(&a, 4, 4, 0, &count);
+          if (mode == VOL_MODE_TRELLIS && nt > 1) {
+            prior_compare(&a, 4, 4, 1, &purged);
+          }
+        }
+        snprintf(what, sizeof(what),
+                 "%s NT=%d mod %d: %ld of %ld bits move by more than 1 with their own byte (worst %d), %ld runs failed",
+                 names[mode], nt, mod, count.own_moved, count.bits, count.own_worst, count.failed_runs);
+        check(count.failed_runs == 0 && count.own_moved == 0, what);
+        printf("  %s\n", what);
+        if (crossed) {
+          snprintf(what, sizeof(what), "%s NT=%d mod %d: another bit's byte moves an output in %ld of %ld REs",
+                   names[mode], nt, mod, count.other_moved, count.bits);
+          check(count.other_moved > 0, what);
+          printf("  %s, %ld of %ld plain outputs 0\n", what, count.zero, count.outputs);
+        }
+
+        /* Measure the purge apart, because its threshold holds the reference layer's own prior costs */
+        if (purged.runs > 0) {
+          printf("  %s NT=%d mod %d, purge on (not checked): %ld of %ld bits move by more than 1 (worst %d), "
+                 "%ld runs failed\n",
+                 names[mode], nt, mod, purged.own_moved, purged.bits, purged.own_worst, purged.failed_runs);
+          check(purged.failed_runs == 0, "trellis jobs with the purge end OK");
+        }
+      }
+    }
+  }
+}
+
+/* Cost entries at the largest K_in hold the whole prior of every bit */
+static void test_prior_costs(void)
+{
+  static const int64_t mants[4] = {16384, 32768, 49152, 65535};
+  static const int scales[5] = {1, 2, 3, 16, 255};
+  long entries = 0;
+  long cut = 0;
+  int64_t largest = 0;
+  int64_t kin_max = 0;
+  int mod;
+  char what[160];
+
+  printf("cost entries at the largest K_in\n");
+  srand(22);
+  for (mod = 0; mod < 4; mod++) {
+    int levels = vol_levels(mod);
+    int m;
+    int s;
+    for (m = 0; m < 4; m++) {
+      for (s = 0; s < 5; s++) {
+        vol_grp_const_t gc;
+        int pattern;
+        vol_grp_const(mants[m], 5, 0, mod, scales[s], &gc);
+        kin_max = gc.kin > kin_max ? gc.kin : kin_max;
+        for (pattern = 0; pattern < 4; pattern++) {
+          vol_costs_t costs;
+          int8_t la[32];
+          int l;
+          int axis;
+          int j;
+
+          /* Disfavour the value 0 of every bit, then the value 1, then mixed signs */
+          for (j = 0; j < 32; j++) {
+            int negative = pattern == 0 || (pattern == 2 && (j & 2)) || (pattern == 3 && (rand() & 1));
+            la[j] = (int8_t)(negative ? -128 : 127);
+          }
+          vol_costs(4, mod, &gc, 1, la, &costs);
+          for (l = 0; l < 4; l++) {
+            for (axis = 0; axis < 2; axis++) {
+              for (j = 0; j < levels; j++) {
+                int a_j = 2 * j - (levels - 1);
+                int64_t bias = vol_rnd(gc.mcq2 * ((levels - 1) * (levels - 1) - a_j * a_j), 12);
+                int64_t cost = costs.cost[l][axis][j];
+                entries++;
+                cut += cost != bias + costs.prior[l][axis][j] || costs.prior[l][axis][j] > (1 << 19) ||
+                       cost >= VOL_METRIC_MAX;
+                largest = cost > largest ? cost : largest;
+              }
+            }
+          }
+        }
+      }
+    }
+  }
+  snprintf(what, sizeof(what), "%ld of %ld cost entries cut at K_in up to %lld / 4096, largest %lld", cut, entries,
+           (long long)kin_max, (long long)largest);
+  check(cut == 0 && kin_max >= (1 << 18) - 8, what);
+  printf("  %s\n", what);
+}
+
+/* Largest final metric of the used grid entries of one ordering. Counts the used entries at or above the metric
+   ceiling and the unused entries that do not read 2^22 - 1. */
+static int64_t prior_grid_largest(int mod, const int64_t metric[VOL_GRID], long *ceiling, long *idle)
+{
+  int levels = vol_levels(mod);
+  int64_t largest = 0;
+  int j_i;
+  int j_q;
+
+  for (j_i = 0; j_i < 16; j_i++) {
+    for (j_q = 0; j_q < 16; j_q++) {
+      int64_t m = metric[16 * j_i + j_q];
+      if (j_i >= levels || j_q >= levels) {
+        *idle += m != VOL_FINAL_MAX;
+        continue;
+      }
+      largest = m > largest ? m : largest;
+      *ceiling += m >= VOL_METRIC_MAX;
+    }
+  }
+  return largest;
+}
+
+/* Final metrics of present paths under saturated distances and the largest priors stay below 2^22 - 1 */
+static void test_prior_metrics(void)
+{
+  static const int shapes[3][2] = {{4, 4}, {1, 16}, {16, 1}};
+  static vol_trellis_re_in_t in;
+  static vol_trellis_re_out_t search;
+  static vol_trellis_re_out_t every;
+  const int64_t lane_bound = 3 * (int64_t)VOL_METRIC_MAX;
+  const int64_t linear_bound = (1 << 20) + (1 << 19);
+  int64_t largest[3] = {0, 0, 0};
+  long ceiling[3] = {0, 0, 0};
+  long grids[2] = {0, 0};
+  long minima = 0;
+  long over[3] = {0, 0, 0};
+  long idle = 0;
+  long compared = 0;
+  long differ = 0;
+  int mod;
+  char what[200];
+
+  printf("final metrics under saturated distances and the largest priors\n");
+  srand(23);
+  for (mod = 0; mod < 4; mod++) {
+    int nt;
+    for (nt = 1; nt <= 4; nt++) {
+      int re;
+      for (re = 0; re < 8; re++) {
+        vol_cplx_t h[VOL_MAX_ANT][VOL_MAX_LAYERS];
+        vol_cplx_t y[VOL_MAX_ANT];
+        vol_cplx_t b[VOL_MAX_LAYERS];
+        vol_target_t tgt[VOL_MAX_ORDERS];
+        vol_grp_const_t gc;
+        vol_gram_t gram;
+        vol_factor_t f;
+        vol_costs_t costs;
+        uint16_t diag[VOL_MAX_ANT] = {0, 0, 0, 0};
+        int8_t la[32];
+        int64_t mant;
+        int exp;
+        int clamped;
+        int r;
+        int l;
+        int t;
+
+        /* Clamp a zero covariance to a floor of 3.98 * 4^5, so that K_in is near its largest at LLR_SCALE 1/16 */
+        clamped = vol_n0(diag, 4, 0, 0, 0x0FF000, &mant, &exp);
+        vol_grp_const(mant, exp, clamped, mod, 1, &gc);
+        memset(h, 0, sizeof(h));
+        for (r = 0; r < 4; r++) {
+          for (l = 0; l < nt; l++) {
+            h[r][l].re = (int64_t)floor(gauss() * 300.0 + 0.5);
+            h[r][l].im = (int64_t)floor(gauss() * 300.0 + 0.5);
+          }
+          y[r].re = re & 1 ? (rand() & 1 ? 32767 : -32768) : vol_sat((int64_t)floor(gauss() * 8000.0 + 0.5), 16);
+          y[r].im = re & 1 ? (rand() & 1 ? 32767 : -32768) : vol_sat((int64_t)floor(gauss() * 8000.0 + 0.5), 16);
+        }
+        for (l = 0; l < 32; l++) {
+          la[l] = (int8_t)(re & 2 ? -128 : (rand() & 1 ? -128 : 127));
+        }
+        vol_gram(h, 4, nt, mod, &gc, &gram);
+        vol_mf_b(&gram, y, 4, nt, gc.n0_exp, b);
+        vol_costs(nt, mod, &gc, 1, la, &costs);
+
+        /* Check exact mode */
+        if (nt <= 2) {
+          vol_chol(gram.g, VOL_MODE_EXACT, nt, mod, &gc, 0, &f);
+          for (t = 0; t < f.norders; t++) {
+            int64_t metric[VOL_GRID];
+            vol_slice_t slice;
+            int64_t m;
+            memset(&slice, 0, sizeof(slice));
+            if (nt == 2) {
+              vol_slice_thresholds(mod, &f.ord[t], &costs, &slice);
+            }
+            vol_mf_solve(&f.ord[t], VOL_MODE_EXACT, nt, mod, b, &tgt[t]);
+            vol_sweep_metrics(nt, mod, &f.ord[t], &tgt[t], &costs, &slice, metric);
+            m = prior_grid_largest(mod, metric, &ceiling[0], &idle);
+            grids[0]++;
+            over[0] += m >= VOL_FINAL_MAX || (nt == 1 && m > lane_bound);
+            largest[0] = m > largest[0] ? m : largest[0];
+          }
+        }
+
+        /* Check trellis mode on every shape that fits the modulation */
+        vol_chol(gram.g, VOL_MODE_TRELLIS, nt, mod, &gc, 0, &f);
+        memset(tgt, 0, sizeof(tgt));
+        for (t = 0; t < f.norders; t++) {
+          vol_mf_solve(&f.ord[t], VOL_MODE_TRELLIS, nt, mod, b, &tgt[t]);
+        }
+        for (r = 0; r < 3; r++) {
+          if (shapes[r][0] > (1 << vol_bits(mod))) {
+            continue;
+          }
+          vol_trellis_prepare(nt, mod, shapes[r][0], shapes[r][1], re & 1, &f, tgt, &costs, &in);
+          vol_trellis_re(&in, &search);
+          for (t = 0; t < nt; t++) {
+            int64_t m = prior_grid_largest(mod, search.metric[t], &ceiling[1], &idle);
+            grids[1]++;
+            over[1] += m > lane_bound;
+            largest[1] = m > largest[1] ? m : largest[1];
+          }
+
+          /* Compare with the exhaustive reference where the search keeps every path */
+          if (!(re & 1) && shapes[r][0] * shapes[r][1] >= pow((double)(1 << vol_bits(mod)), nt - 1)) {
+            int g;
+            vol_trellis_re_exhaustive(&in, &every);
+            for (t = 0; t < nt; t++) {
+              for (g = 0; g < VOL_GRID; g++) {
+                compared++;
+                differ += search.metric[t][g] != every.metric[t][g];
+              }
+            }
+          }
+        }
+
+        /* Check linear mode */
+        vol_mf_solve(&f.ord[0], VOL_MODE_LINEAR, nt, mod, b, &tgt[0]);
+        for (l = 0; l < nt; l++) {
+          int64_t min[2][VOL_MAX_LEVELS];
+          vol_cplx_t xt;
+          int64_t w;
+          int axis;
+          int j;
+          vol_linear_estimate(f.pivot[l], tgt[0].sh[l], gc.mcq2, &xt, &w);
+          vol_linear_minima(mod, xt, w, (const int64_t(*)[VOL_MAX_LEVELS])costs.prior[l], min);
+          for (axis = 0; axis < 2; axis++) {
+            for (j = 0; j < vol_levels(mod); j++) {
+              minima++;
+              ceiling[2] += min[axis][j] >= VOL_METRIC_MAX;
+              over[2] += min[axis][j] >= linear_bound;
+              largest[2] = min[axis][j] > largest[2] ? min[axis][j] : largest[2];
+            }
+          }
+        }
+      }
+    }
+  }
+
+  snprintf(what, sizeof(what),
+           "exact: %ld of %ld grids above their bound, largest %lld, %ld metrics at or above 2^20 - 1", over[0],
+           grids[0], (long long)largest[0], ceiling[0]);
+  check(over[0] == 0 && ceiling[0] > 0, what);
+  printf("  %s\n", what);
+  snprintf(what, sizeof(what),
+           "trellis: %ld of %ld grids above 3 (2^20 - 1), largest %lld, %ld metrics at or above 2^20 - 1", over[1],
+           grids[1], (long long)largest[1], ceiling[1]);
+  check(over[1] == 0 && ceiling[1] > 0, what);
+  printf("  %s\n", what);
+  snprintf(what, sizeof(what),
+           "linear: %ld of %ld minima at or above 2^20 + 2^19, largest %lld, %ld at or above 2^20 - 1", over[2],
+           minima, (long long)largest[2], ceiling[2]);
+  check(over[2] == 0 && ceiling[2] > 0, what);
+  printf("  %s\n", what);
+  snprintf(what, sizeof(what), "%ld unused grid entries differ from 2^22 - 1", idle);
+  check(idle == 0, what);
+  printf("  %s\n", what);
+  snprintf(what, sizeof(what), "trellis search against the exhaustive reference: %ld of %ld grid entries differ",
+           differ, compared);
+  check(differ == 0 && compared > 0, what);
+  printf("  %s\n", what);
+}
+
+static void test_prior(void)
+{
+  test_prior_costs();
+  test_prior_metrics();
+  test_prior_filed();
+  test_prior_own();
+}
+
 int main(void)
 {
   test_isq();
@@ -2724,6 +3247,7 @@ int main(void)
   test_trellis();
   test_linear();
   test_whiten();
+  test_prior();
   printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
