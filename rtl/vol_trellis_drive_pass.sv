@@ -255,22 +255,23 @@ module vol_trellis_drive_pass
       lane_o[lane].valid = present;
       lane_o[lane].lev_i = pos_q[lane].level[0];
       lane_o[lane].lev_q = pos_q[lane].level[1];
-      lane_o[lane].parent = slot.metric;
+      lane_o[lane].parent = FinalW'(slot.metric);
       lane_o[lane].part = slot.part;
       absent_o[lane] = !present;
     end
   end
 
   always_comb begin
-    pass_o           = '0;
-    pass_o.slot      = 4'(d_q.meta.ctx);
-    pass_o.order     = d_q.info.order;
-    pass_o.ref_layer = d_q.info.layer;
-    pass_o.depth     = d_q.info.depth;
-    pass_o.pass      = 4'(d_q.pass);
-    pass_o.c         = target_q;
-    pass_o.ltab      = ltab_q;
-    pass_o.cost      = cost_q;
+    pass_o             = '0;
+    pass_o.slot        = 4'(d_q.meta.ctx);
+    pass_o.order       = d_q.info.order;
+    pass_o.ref_layer   = d_q.info.layer;
+    pass_o.depth       = d_q.info.depth;
+    pass_o.pass        = 4'(d_q.pass);
+    pass_o.keep_parent = 1'b0;
+    pass_o.c           = target_q;
+    pass_o.ltab        = ltab_q;
+    pass_o.cost        = cost_q;
   end
 
   assign pass_valid_o = d_valid_q;

@@ -14,7 +14,7 @@ module vol_trellis_lanes
     output logic res_valid_o,
     output vol_pass_t res_pass_o,
     output vol_llr_ctx_t res_ctx_o,
-    output logic [Cfg.lanes-1:0][MetricW-1:0] res_metric_o
+    output logic [Cfg.lanes-1:0][FinalW-1:0] res_metric_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -37,10 +37,12 @@ module vol_trellis_lanes
     logic [1:0][CW-1:0] c;
     logic [MaxLevels-1:0][ProdW-1:0] ltab;
     logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;
+    logic keep_parent;
   } lane_tab_t;
 
-  // Keep one copy of the tables per group, so that no table bit drives more than the lanes of
-  // a group. The attribute stops synthesis from joining the equal copies again.
+  // Keep one copy of the tables and the keep flag per group, so that no table bit drives more
+  // than the lanes of a group. The attribute stops synthesis from joining the equal copies
+  // again.
   (* keep *) lane_tab_t tab_q[Groups];
 
   logic [LaneLatency-1:0] valid_q;
@@ -55,20 +57,26 @@ module vol_trellis_lanes
   // Register the tables beside the lane inputs
   always_ff @(posedge clk_i) begin
     for (int group = 0; group < Groups; group++) begin
-      tab_q[group] <= '{c: pass_i.c, ltab: pass_i.ltab, cost: pass_i.cost};
+      tab_q[group] <= '{
+          c: pass_i.c,
+          ltab: pass_i.ltab,
+          cost: pass_i.cost,
+          keep_parent: pass_i.keep_parent
+      };
     end
   end
 
   // Evaluate every lane
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     vol_trellis_lane u_lane (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .lane_i  (lane_i[lane]),
-        .c_i     (tab_q[lane/GroupLanes].c),
-        .ltab_i  (tab_q[lane/GroupLanes].ltab),
-        .cost_i  (tab_q[lane/GroupLanes].cost),
-        .metric_o(res_metric_o[lane])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .lane_i       (lane_i[lane]),
+        .c_i          (tab_q[lane/GroupLanes].c),
+        .ltab_i       (tab_q[lane/GroupLanes].ltab),
+        .cost_i       (tab_q[lane/GroupLanes].cost),
+        .keep_parent_i(tab_q[lane/GroupLanes].keep_parent),
+        .metric_o     (res_metric_o[lane])
     );
   end
 
@@ -116,6 +124,23 @@ module vol_trellis_lanes
   assign res_ctx_o   = ctx_q[LaneLatency-1];
 
 `ifndef SYNTHESIS
+  // Parents stay in the range of their pass, so that every present lane stays below FinalMax
+  // A kept parent is a depth-1 metric of exact mode, at most MetricMax plus two costs.
+  logic parent_in_range;
+
+  always_comb begin
+    parent_in_range = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_i[lane].valid && lane_i[lane].parent >
+          (pass_i.keep_parent ? 3 * FinalW'(MetricMax) : FinalW'(MetricMax))) begin
+        parent_in_range = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i |-> parent_in_range)
+  else $error("vol_trellis_lanes: lane parent above the range of its pass");
+
   // Results follow passes at the fixed latency
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i |-> ##LaneLatency res_valid_o)
   else $error("vol_trellis_lanes: pass lost in the lanes");
