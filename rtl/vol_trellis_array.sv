@@ -29,11 +29,11 @@ module vol_trellis_array
     output vol_surv_t [TrSlots-1:0] select_surv_o,
     output logic res_valid_o,
     output vol_pass_t res_pass_o,
-    output logic [Cfg.lanes-1:0][MetricW-1:0] res_metric_o,
+    output logic [Cfg.lanes-1:0][FinalW-1:0] res_metric_o,
     output logic final_valid_o,
     output vol_pass_t final_pass_o,
     output vol_llr_ctx_t final_ctx_o,
-    output logic [Cfg.lanes-1:0][MetricW-1:0] final_metric_o,
+    output logic [Cfg.lanes-1:0][FinalW-1:0] final_metric_o,
     output logic release_o,
     output logic recover_valid_o,
     output logic [JobSeqW-1:0] recover_jseq_o,
@@ -54,7 +54,7 @@ module vol_trellis_array
   logic lane_res_valid;
   vol_pass_t lane_res_pass;
   vol_llr_ctx_t lane_res_ctx;
-  logic [Lanes-1:0][MetricW-1:0] lane_res_metric;
+  logic [Lanes-1:0][FinalW-1:0] lane_res_metric;
 
   logic [LaneLatency-1:0] side_valid_q;
   logic [LaneLatency-1:0] side_last_q;
@@ -67,13 +67,13 @@ module vol_trellis_array
   logic last_valid;
   logic [MaxPoints/8-1:0] last_take;
   vol_tr_meta_t last_meta;
-  logic [MaxPoints-1:0][MetricW-1:0] last_grid;
+  logic [MaxPoints-1:0][FinalW-1:0] last_grid;
   logic [7:0] last_recover;
 
   logic out_valid;
   vol_pass_t out_pass;
   vol_llr_ctx_t out_ctx;
-  logic [Lanes-1:0][MetricW-1:0] out_metric;
+  logic [Lanes-1:0][FinalW-1:0] out_metric;
 
   // ---------------------------------------------------------------------------
   // Lane ownership

@@ -13,18 +13,18 @@ module vol_trellis_last
     // Copies of in_head_i.modulation, one per eight of the first half of the lanes
     input vol_mod_e [Cfg.lanes/16-1:0] in_mod_i,
     input meta_t in_meta_i,
-    input logic [Cfg.lanes-1:0][MetricW-1:0] in_metric_i,
+    input logic [Cfg.lanes-1:0][FinalW-1:0] in_metric_i,
     input logic [Cfg.lanes-1:0] in_absent_i,
     output logic out_valid_o,
     output logic [MaxPoints/8-1:0] out_take_o,
     output meta_t out_meta_o,
-    output logic [MaxPoints-1:0][MetricW-1:0] out_grid_o,
+    output logic [MaxPoints-1:0][FinalW-1:0] out_grid_o,
     output logic [7:0] out_recover_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LanesLog2 = $clog2(Lanes);
-  localparam int unsigned KeyW = MetricW;
+  localparam int unsigned KeyW = FinalW;
   localparam int unsigned Mods = 4;
   localparam int unsigned Groups = 16;
   localparam int unsigned Latency = 3;
@@ -191,6 +191,7 @@ module vol_trellis_last
   step_t in_step;
   meta_t in_meta_step;
   key_list_t in_key;
+  logic [Lanes-1:0][MetricW-1:0] in_saturated;
   logic [Lanes-1:0] in_above;
 
   // Decode the modulation and segment here, ahead of the wide grid stage
@@ -224,12 +225,14 @@ module vol_trellis_last
     end
   end
 
-  // Flag the paths above the threshold, counting absent ones as above
-  // An absent path keys as the saturated metric. It can then tie only a present path at the
-  // ceiling, whose metric is the same, and every symbol has a present path.
+  // Key absent paths above every present one, and flag the paths above the threshold
+  // The threshold is compared with the metric saturated at MetricMax, as at the other depths,
+  // so a metric beyond MetricMax is not above a threshold of MetricMax.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_key
-    assign in_key[lane]   = in_absent_i[lane] ? MetricMax : in_metric_i[lane];
-    assign in_above[lane] = in_absent_i[lane] || in_metric_i[lane] > in_head_i.threshold;
+    assign in_saturated[lane] = (in_metric_i[lane] > FinalW'(MetricMax)) ? MetricMax :
+        in_metric_i[lane][MetricW-1:0];
+    assign in_key[lane] = in_absent_i[lane] ? FinalMax : in_metric_i[lane];
+    assign in_above[lane] = in_absent_i[lane] || in_saturated[lane] > in_head_i.threshold;
   end
 
   // ---------------------------------------------------------------------------

@@ -15,14 +15,14 @@ module vol_trellis_out
     // verilator lint_off UNUSEDSIGNAL
     input logic [MaxPoints/8-1:0] in_take_i,
     input vol_tr_meta_t in_meta_i,
-    input logic [MaxPoints-1:0][MetricW-1:0] in_grid_i,
+    input logic [MaxPoints-1:0][FinalW-1:0] in_grid_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic [7:0] in_recover_i,
     input vol_llr_ctx_t [TrContexts-1:0] llr_ctx_i,
     output logic final_valid_o,
     output vol_pass_t final_pass_o,
     output vol_llr_ctx_t final_ctx_o,
-    output logic [Cfg.lanes-1:0][MetricW-1:0] final_metric_o,
+    output logic [Cfg.lanes-1:0][FinalW-1:0] final_metric_o,
     output logic release_o,
     output logic recover_valid_o,
     output logic [JobSeqW-1:0] recover_jseq_o,
@@ -101,8 +101,8 @@ module vol_trellis_out
   // The first pass takes the grid by the copies of the valid, one per group of points, so that
   // no single net selects every metric. At one pass per grid no select is needed.
   if (GridPasses > 1) begin : g_held
-    logic [MaxPoints-1:Lanes][MetricW-1:0] held_q;
-    logic [Lanes-1:0][MetricW-1:0] later_metric;
+    logic [MaxPoints-1:Lanes][FinalW-1:0] held_q;
+    logic [Lanes-1:0][FinalW-1:0] later_metric;
 
     always_ff @(posedge clk_i) begin
       for (int point = Lanes; point < MaxPoints; point++) begin

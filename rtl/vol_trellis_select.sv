@@ -11,7 +11,7 @@ module vol_trellis_select
     input logic in_valid_i,
     input vol_sel_head_t in_head_i,
     input meta_t in_meta_i,
-    input logic [Cfg.lanes-1:0][MetricW-1:0] in_metric_i,
+    input logic [Cfg.lanes-1:0][FinalW-1:0] in_metric_i,
     input logic [Cfg.lanes-1:0] in_absent_i,
     output logic out_valid_o,
     output meta_t out_meta_o,
@@ -160,9 +160,15 @@ module vol_trellis_select
       assign valid = in_valid_i;
       assign step  = in_step;
       assign meta  = in_meta_step;
+
+      // Saturate the lane metrics, which the ranking, the purge and the slots all read
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-        assign shape[lane]   = '{block_log2: in_head_i.block_log2, pd: in_head_i.pd};
-        assign data[lane][0] = {in_absent_i[lane], in_metric_i[lane]};
+        logic [MetricW-1:0] metric;
+
+        assign metric = (in_metric_i[lane] > FinalW'(MetricMax)) ? MetricMax :
+            in_metric_i[lane][MetricW-1:0];
+        assign shape[lane] = '{block_log2: in_head_i.block_log2, pd: in_head_i.pd};
+        assign data[lane][0] = {in_absent_i[lane], metric};
       end
     end else begin : g_node
       logic [Nodes-1:0][Len-1:0][level+KeyW-1:0] merged;

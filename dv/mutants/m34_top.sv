@@ -8,11 +8,11 @@ module m34_top
     input logic in_valid_i,
     input vol_last_head_t in_head_i,
     input vol_mod_e [VolCfgLayout.lanes/16-1:0] in_mod_i,
-    input logic [VolCfgLayout.lanes-1:0][MetricW-1:0] in_metric_i,
+    input logic [VolCfgLayout.lanes-1:0][FinalW-1:0] in_metric_i,
     input logic [VolCfgLayout.lanes-1:0] in_absent_i,
     output logic out_valid_o,
     output logic [MaxPoints/8-1:0] out_take_o,
-    output logic [MaxPoints-1:0][MetricW-1:0] out_grid_o,
+    output logic [MaxPoints-1:0][FinalW-1:0] out_grid_o,
     output logic [7:0] out_recover_o
 );
 

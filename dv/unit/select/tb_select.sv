@@ -22,7 +22,7 @@ module tb_select;
 
   typedef struct {
     meta_t meta;
-    logic [MaxPoints-1:0][MetricW-1:0] grid;
+    logic [MaxPoints-1:0][FinalW-1:0] grid;
     logic [7:0] recover;
   } last_result_t;
 
@@ -41,7 +41,7 @@ module tb_select;
   logic sel_valid;
   vol_sel_head_t sel_head;
   meta_t sel_meta;
-  logic [Lanes-1:0][MetricW-1:0] sel_metric;
+  logic [Lanes-1:0][FinalW-1:0] sel_metric;
   logic [Lanes-1:0] sel_absent;
   logic sel_out_valid;
   meta_t sel_out_meta;
@@ -50,11 +50,11 @@ module tb_select;
   logic last_valid;
   vol_last_head_t last_head;
   meta_t last_meta;
-  logic [Lanes-1:0][MetricW-1:0] last_metric;
+  logic [Lanes-1:0][FinalW-1:0] last_metric;
   logic [Lanes-1:0] last_absent;
   logic last_out_valid;
   meta_t last_out_meta;
-  logic [MaxPoints-1:0][MetricW-1:0] last_out_grid;
+  logic [MaxPoints-1:0][FinalW-1:0] last_out_grid;
   logic [7:0] last_out_recover;
 
   vol_trellis_select #(
@@ -110,15 +110,21 @@ module tb_select;
     return ($urandom % 100) < percent;
   endfunction
 
-  // Metrics drawn from a few small values, the saturated value or the full range
-  function automatic logic [MetricW-1:0] draw_metric(int style);
+  // Lane metrics drawn from a few small values, values about MetricMax or the full range
+  function automatic logic [FinalW-1:0] draw_metric(int style);
     case (style)
-      0: return MetricW'(pick(0, 3));
-      1: return chance(40) ? MetricMax : MetricW'(pick(0, 5));
-      2: return MetricW'($urandom);
-      3: return MetricW'(100);
-      default: return chance(10) ? MetricMax : MetricW'(pick(0, 40) * 16);
+      0: return FinalW'(pick(0, 3));
+      1: return chance(40) ? FinalW'(MetricMax) : FinalW'(pick(0, 5));
+      2: return FinalW'($urandom);
+      3: return FinalW'(100);
+      4: return FinalW'(MetricMax) + FinalW'(pick(0, 6)) - FinalW'(3);
+      default: return chance(10) ? FinalW'(MetricMax) : FinalW'(pick(0, 40) * 16);
     endcase
+  endfunction
+
+  // Survivor metric of a lane metric
+  function automatic logic [MetricW-1:0] saturate(logic [FinalW-1:0] metric);
+    return (metric > FinalW'(MetricMax)) ? MetricMax : MetricW'(metric);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -129,7 +135,7 @@ module tb_select;
 
   function automatic select_result_t select_reference(
       int states, int block_log2, int pd, bit purge_en, logic [MetricW-1:0] threshold,
-      ref logic [MetricW-1:0] metric[MaxIndex], ref bit absent[MaxIndex]);
+      ref logic [FinalW-1:0] metric[MaxIndex], ref bit absent[MaxIndex]);
     select_result_t result;
     longint keys[$];
     int block;
@@ -140,9 +146,8 @@ module tb_select;
     for (int state = 0; state < states; state++) begin
       keys.delete();
       for (int index = 0; index < block; index++) begin
-        keys.push_back(
-            (longint'(absent[state*block+index]) << 40)
-                       | (longint'(metric[state*block+index]) << 12) | longint'(index));
+        keys.push_back((longint'(absent[state*block+index]) << 40) | (longint'(saturate(
+                       metric[state*block+index])) << 12) | longint'(index));
       end
       keys.sort();
       for (int rank = 0; rank < pd; rank++) begin
@@ -161,7 +166,7 @@ module tb_select;
 
   // Drive the passes of one selection step
   task automatic select_step(int number, int states, int block_log2, int pd);
-    logic [MetricW-1:0] metric[MaxIndex];
+    logic [FinalW-1:0] metric[MaxIndex];
     bit absent[MaxIndex];
     select_result_t expected;
     int style;
@@ -171,7 +176,7 @@ module tb_select;
     bit purge_en;
     logic [MetricW-1:0] threshold;
 
-    style = pick(0, 4);
+    style = pick(0, 5);
     absent_pct = chance(30) ? 0 : (chance(20) ? 100 : pick(5, 90));
     total = states << block_log2;
     passes = (total + Lanes - 1) / Lanes;
@@ -186,7 +191,7 @@ module tb_select;
       end
     end
     purge_en = chance(70);
-    threshold = chance(60) ? metric[pick(0, total-1)] : draw_metric(style);
+    threshold = saturate(chance(60) ? metric[pick(0, total-1)] : draw_metric(style));
 
     expected = select_reference(states, block_log2, pd, purge_en, threshold, metric, absent);
     expected.meta = meta_t'(number);
@@ -217,7 +222,7 @@ module tb_select;
       @(negedge clk);
       sel_valid  = 1'b0;
       sel_head   = vol_sel_head_t'($urandom);
-      sel_metric = {Lanes{MetricW'($urandom)}};
+      sel_metric = {Lanes{FinalW'($urandom)}};
     end
   endtask
 
@@ -316,7 +321,7 @@ module tb_select;
 
   function automatic last_result_t last_reference(
       int modulation, int states, int slots, bit purge_en, logic [MetricW-1:0] threshold,
-      ref logic [MetricW-1:0] metric[MaxIndex], ref bit absent[MaxIndex]);
+      ref logic [FinalW-1:0] metric[MaxIndex], ref bit absent[MaxIndex]);
     last_result_t result;
     int points;
     int levels;
@@ -327,7 +332,7 @@ module tb_select;
     int state;
     int above[16];
     int per_state;
-    logic [MetricW-1:0] least[MaxPoints];
+    logic [FinalW-1:0] least[MaxPoints];
     int recover;
 
     points = 4 << (2 * modulation);
@@ -336,7 +341,7 @@ module tb_select;
     state_bits = $clog2(states);
     per_state = points / states;
     for (int symbol = 0; symbol < points; symbol++) begin
-      least[symbol] = MetricMax;
+      least[symbol] = FinalMax;
       for (int slot = 0; slot < slots; slot++) begin
         if (!absent[slot*points+symbol] && metric[slot*points+symbol] < least[symbol]) begin
           least[symbol] = metric[slot*points+symbol];
@@ -344,7 +349,7 @@ module tb_select;
       end
     end
 
-    result.grid = {MaxPoints{MetricMax}};
+    result.grid = {MaxPoints{FinalMax}};
     for (int state_index = 0; state_index < 16; state_index++) begin
       above[state_index] = 0;
     end
@@ -355,7 +360,7 @@ module tb_select;
                                 vol_mod_e'(modulation)));
       result.grid[16*level_i+level_q] = least[level_i*levels+level_q];
       state = label >> (bits - state_bits);
-      if (least[level_i*levels+level_q] > threshold) begin
+      if (saturate(least[level_i*levels+level_q]) > threshold) begin
         above[state]++;
       end
     end
@@ -368,7 +373,7 @@ module tb_select;
   endfunction
 
   task automatic last_step(int number, int modulation, int states, int slots);
-    logic [MetricW-1:0] metric[MaxIndex];
+    logic [FinalW-1:0] metric[MaxIndex];
     bit absent[MaxIndex];
     last_result_t expected;
     int points;
@@ -383,7 +388,7 @@ module tb_select;
     points = 4 << (2 * modulation);
     padded = 1 << $clog2(slots);
     passes = (padded * points + Lanes - 1) / Lanes;
-    style = pick(0, 4);
+    style = pick(0, 5);
     absent_pct = chance(30) ? 0 : pick(5, 95);
     present_slots = slots;
     for (int index = 0; index < passes * Lanes; index++) begin
@@ -395,7 +400,7 @@ module tb_select;
       absent[pick(0, present_slots-1)*points+symbol] = 1'b0;
     end
     purge_en = chance(75);
-    threshold = chance(60) ? metric[pick(0, slots*points-1)] : draw_metric(style);
+    threshold = saturate(chance(60) ? metric[pick(0, slots*points-1)] : draw_metric(style));
 
     expected = last_reference(modulation, states, slots, purge_en, threshold, metric, absent);
     expected.meta = meta_t'(number);
@@ -425,7 +430,7 @@ module tb_select;
       @(negedge clk);
       last_valid  = 1'b0;
       last_head   = vol_last_head_t'($urandom);
-      last_metric = {Lanes{MetricW'($urandom)}};
+      last_metric = {Lanes{FinalW'($urandom)}};
     end
   endtask
 
