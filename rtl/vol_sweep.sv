@@ -28,7 +28,7 @@ module vol_sweep
     // verilator lint_off UNUSEDSIGNAL
     input vol_pass_t res_pass_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [Cfg.lanes-1:0][MetricW-1:0] res_metric_i,
+    input logic [Cfg.lanes-1:0][FinalW-1:0] res_metric_i,
     input logic llr_credit_i
 );
 
@@ -471,17 +471,18 @@ module vol_sweep
 
   // Assemble the broadcast header and tables
   always_comb begin
-    pass_o            = '0;
-    pass_o.slot       = 4'(sel_slot);
-    pass_o.order      = OrderW'(sel_order);
-    pass_o.ref_layer  = LayerW'(sel_order);
-    pass_o.depth      = issue_d2 ? 2'd2 : 2'd1;
-    pass_o.pass       = sel_pass;
-    pass_o.final_pass = final_pass;
-    pass_o.last_pass  = final_pass && last_of_depth;
-    pass_o.c          = sel_c;
-    pass_o.ltab       = sel_ltab;
-    pass_o.cost       = sel_cost;
+    pass_o             = '0;
+    pass_o.slot        = 4'(sel_slot);
+    pass_o.order       = OrderW'(sel_order);
+    pass_o.ref_layer   = LayerW'(sel_order);
+    pass_o.depth       = issue_d2 ? 2'd2 : 2'd1;
+    pass_o.pass        = sel_pass;
+    pass_o.final_pass  = final_pass;
+    pass_o.last_pass   = final_pass && last_of_depth;
+    pass_o.keep_parent = issue_d2;
+    pass_o.c           = sel_c;
+    pass_o.ltab        = sel_ltab;
+    pass_o.cost        = sel_cost;
   end
 
   assign pass_valid_o = issue;

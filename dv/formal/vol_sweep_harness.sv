@@ -13,7 +13,7 @@ module vol_sweep_harness
     input vol_tab_line_t tab_i,
     input logic slc_valid_i,
     input vol_tab_slice_t slc_i,
-    input logic [Lanes-1:0][MetricW-1:0] res_metric_i,
+    input logic [Lanes-1:0][FinalW-1:0] res_metric_i,
     input logic llr_credit_i
 );
 
