@@ -37,7 +37,7 @@ module vol_llr
     input logic final_valid_i,
     input vol_pass_t final_pass_i,
     input vol_llr_ctx_t final_ctx_i,
-    input logic [Cfg.lanes-1:0][MetricW-1:0] final_metric_i,
+    input logic [Cfg.lanes-1:0][FinalW-1:0] final_metric_i,
     output logic re_credit_o,
     output logic beat_valid_o,
     input logic beat_ready_i,
@@ -69,7 +69,7 @@ module vol_llr
     vol_llr_ctx_t ctx;
     logic [LayerW-1:0] layer;
     logic last;
-    logic [1:0][MaxLevels-1:0][MetricW-1:0] minima;
+    logic [1:0][MaxLevels-1:0][FinalW-1:0] minima;
   } lin_layer_t;
 
   logic [1:0] in_count_q;

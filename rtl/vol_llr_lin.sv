@@ -44,7 +44,6 @@ module vol_llr_lin
   localparam int unsigned Amps = MaxLevels / 2;
   localparam int unsigned FlightW = $clog2(Stages + 2);
   localparam int unsigned ReFlightW = $clog2(LaneReInFlight + 1);
-  localparam int unsigned PriorSumW = MetricW + 3;
 
   // Fields of the RE that the layers need
   typedef struct packed {
@@ -222,7 +221,7 @@ module vol_llr_lin
 
   // Stages 2 to 4 load in every cycle, because their valid travels beside them
   always_ff @(posedge clk_i) begin
-    logic [PriorSumW-1:0] sum;
+    logic [MetricW-1:0] sum;
     int unsigned q;
     prior_late_q <= prior_byte_q;
     prior_k_late_q <= prior_k_in_q;
@@ -235,16 +234,17 @@ module vol_llr_lin
     end
 
     // Stage 4: add the disagreeing weights of every level
+    // Four weights of PriorWeightW bits fit the metric width, so the sum needs no ceiling.
     q = int'(bits_per_sym(prior_mod_late_q[1]));
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned j = 0; j < MaxLevels; j++) begin
         sum = '0;
         for (int unsigned m = 0; m < 4; m++) begin
           if (2 * m < q && LevelBits[prior_mod_late_q[1]][j][m] != prior_negative_q[2*m+axis]) begin
-            sum = sum + PriorSumW'(prior_weight_q[2*m+axis]);
+            sum = sum + MetricW'(prior_weight_q[2*m+axis]);
           end
         end
-        prior_cost_q[axis][j] <= (sum > PriorSumW'(MetricMax)) ? MetricMax : MetricW'(sum);
+        prior_cost_q[axis][j] <= sum;
       end
     end
   end
@@ -360,7 +360,7 @@ module vol_llr_lin
     end
   end
 
-  // Stage 5: add the rest of a_j^2 w and the prior, and saturate
+  // Stage 5: add the rest of a_j^2 w, saturate, and add the prior
   logic out_valid_q;
   lin_t out_q;
 
@@ -372,8 +372,12 @@ module vol_llr_lin
     end
   end
 
+  // Add the prior both to the distance and to the ceiling, so that the compare of the
+  // distance only selects and no adder follows it
   always_ff @(posedge clk_i) begin
-    logic signed [MetricSumW-1:0] sum;
+    logic signed [MetricSumW-1:0] distance;
+    logic [FinalW-1:0] sum;
+    logic [FinalW-1:0] capped;
     int unsigned levels;
     if (valid_q[3]) begin
       levels = int'(levels_per_axis(side_q[3].modulation));
@@ -382,12 +386,15 @@ module vol_llr_lin
       out_q.last  <= side_q[3].last;
       for (int unsigned axis = 0; axis < 2; axis++) begin
         for (int unsigned j = 0; j < MaxLevels; j++) begin
-          sum = MetricSumW'($signed(level_q[axis][j])) + MetricSumW'(level_weight_q[j]) +
-              MetricSumW'(prior_cost_q[axis][j]);
-          if (j >= levels || sum > MetricSumW'(MetricMax)) begin
-            out_q.minima[axis][j] <= MetricMax;
+          distance = MetricSumW'($signed(level_q[axis][j])) + MetricSumW'(level_weight_q[j]);
+          sum = FinalW'(distance) + FinalW'(prior_cost_q[axis][j]);
+          capped = FinalW'(MetricMax) + FinalW'(prior_cost_q[axis][j]);
+          if (j >= levels) begin
+            out_q.minima[axis][j] <= FinalMax;
+          end else if (distance > MetricSumW'(MetricMax)) begin
+            out_q.minima[axis][j] <= capped;
           end else begin
-            out_q.minima[axis][j] <= MetricW'(sum);
+            out_q.minima[axis][j] <= sum;
           end
         end
       end

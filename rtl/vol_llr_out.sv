@@ -18,7 +18,7 @@ module vol_llr_out
     input vol_pass_t final_pass_i,
     input vol_llr_ctx_t final_ctx_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [Cfg.lanes-1:0][MetricW-1:0] final_metric_i,
+    input logic [Cfg.lanes-1:0][FinalW-1:0] final_metric_i,
     output logic final_close_o,
     input logic lin_valid_i,
     input lin_t lin_i,
@@ -41,8 +41,8 @@ module vol_llr_out
   localparam int unsigned SlotW = $clog2(Slots + 1);
   localparam int unsigned PtrW = $clog2(Slots);
   localparam int unsigned WordAddrW = $clog2(Slots * MaxLayers);
-  localparam int unsigned MinDiffW = MetricW + 1;
-  localparam int unsigned DeltaLowW = 11;
+  localparam int unsigned MinDiffW = FinalW + 1;
+  localparam int unsigned DeltaLowW = 12;
   localparam int unsigned PartW = MinDiffW + KoutW + 1;
   localparam int unsigned SumW = PartW + DeltaLowW + 2;
   localparam int unsigned ValueW = SumW - 18;
@@ -65,16 +65,16 @@ module vol_llr_out
 
   localparam level_set_t LevelSets = level_set_table();
 
-  function automatic logic [MetricW-1:0] min2(logic [MetricW-1:0] a, logic [MetricW-1:0] b);
+  function automatic logic [FinalW-1:0] min2(logic [FinalW-1:0] a, logic [FinalW-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
   // Compare all six pairs at once and pick the earliest least value, which
   // takes one comparator delay where a tree of min2 takes two
-  function automatic logic [MetricW-1:0] min4(logic [3:0][MetricW-1:0] values);
+  function automatic logic [FinalW-1:0] min4(logic [3:0][FinalW-1:0] values);
     logic [3:0][3:0] below;  // [j][i], value j less than value i
     logic [3:0] pick;
-    logic [MetricW-1:0] least;
+    logic [FinalW-1:0] least;
     below = '0;
     for (int i = 0; i < 4; i++) begin
       for (int j = i + 1; j < 4; j++) begin
@@ -98,8 +98,8 @@ module vol_llr_out
     return least;
   endfunction
 
-  function automatic logic [MetricW-1:0] min16(logic [MaxLevels-1:0][MetricW-1:0] values);
-    logic [3:0][MetricW-1:0] quarters;
+  function automatic logic [FinalW-1:0] min16(logic [MaxLevels-1:0][FinalW-1:0] values);
+    logic [3:0][FinalW-1:0] quarters;
     for (int quarter = 0; quarter < 4; quarter++) begin
       quarters[quarter] = min4(values[4*quarter+:4]);
     end
@@ -192,12 +192,12 @@ module vol_llr_out
 
   logic pass_valid_q;
   logic pass_lin_q;
-  logic [1:0][MaxLevels-1:0][MetricW-1:0] lin_min_q;
+  logic [1:0][MaxLevels-1:0][FinalW-1:0] lin_min_q;
   logic pass_last_q;
   logic [3:0] pass_index_q;
   layer_t pass_info_q;
-  logic [Rows-1:0][MetricW-1:0] row_min_q;
-  logic [MaxLevels-1:0][MetricW-1:0] col_min_q;
+  logic [Rows-1:0][FinalW-1:0] row_min_q;
+  logic [MaxLevels-1:0][FinalW-1:0] col_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,12 +216,12 @@ module vol_llr_out
   end
 
   always_ff @(posedge clk_i) begin
-    logic [MaxLevels-1:0][MetricW-1:0] column;
+    logic [MaxLevels-1:0][FinalW-1:0] column;
     for (int unsigned row = 0; row < Rows; row++) begin
       row_min_q[row] <= min16(final_metric_i[row*MaxLevels+:MaxLevels]);
     end
     for (int unsigned col = 0; col < MaxLevels; col++) begin
-      column = {MaxLevels{MetricMax}};
+      column = {MaxLevels{FinalMax}};
       for (int unsigned row = 0; row < Rows; row++) begin
         column[row] = final_metric_i[row*MaxLevels+col];
       end
@@ -261,13 +261,13 @@ module vol_llr_out
   // Merge passes into per-PAM minima
   // ---------------------------------------------------------------------------
 
-  logic [MaxLevels-1:0][MetricW-1:0] acc_i_q;
-  logic [MaxLevels-1:0][MetricW-1:0] acc_q_q;
-  logic [MaxLevels-1:0][MetricW-1:0] acc_i_next;
-  logic [MaxLevels-1:0][MetricW-1:0] acc_q_next;
+  logic [MaxLevels-1:0][FinalW-1:0] acc_i_q;
+  logic [MaxLevels-1:0][FinalW-1:0] acc_q_q;
+  logic [MaxLevels-1:0][FinalW-1:0] acc_i_next;
+  logic [MaxLevels-1:0][FinalW-1:0] acc_q_next;
   logic layer_valid_q;
   layer_t layer_q;
-  logic [1:0][MaxLevels-1:0][MetricW-1:0] layer_min_q;
+  logic [1:0][MaxLevels-1:0][FinalW-1:0] layer_min_q;
 
   always_comb begin
     acc_i_next = acc_i_q;
@@ -314,10 +314,9 @@ module vol_llr_out
 
   logic [4:0] bit_valid_q;
   layer_t [4:0] bit_info_q;
-  logic [1:0][3:0][1:0][3:0][MetricW-1:0] quarter_min_q;  // [axis][axis bit][bit value][quarter]
-  logic [1:0][3:0][1:0][MetricW-1:0] bit_min_q;  // [axis][axis bit][bit value]
+  logic [1:0][3:0][1:0][3:0][FinalW-1:0] quarter_min_q;  // [axis][axis bit][bit value][quarter]
+  logic [1:0][3:0][1:0][FinalW-1:0] bit_min_q;  // [axis][axis bit][bit value]
   logic signed [1:0][3:0][MinDiffW-1:0] delta_q;
-  logic [1:0][1:0][3:0] subtract_q;  // [stage][axis][axis bit], beside delta_q and part_q
   logic signed [1:0][3:0][1:0][PartW-1:0] part_q;  // [axis][axis bit][hi/lo]
   logic signed [1:0][3:0][ValueW-1:0] value_q;
 
@@ -337,13 +336,13 @@ module vol_llr_out
   // Reduce the masked levels over two cycles to leave timing margin behind the
   // modulation decode.
   always_ff @(posedge clk_i) begin
-    logic [MaxLevels-1:0][MetricW-1:0] members;
+    logic [MaxLevels-1:0][FinalW-1:0] members;
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
         for (int unsigned value = 0; value < 2; value++) begin
           for (int unsigned level = 0; level < MaxLevels; level++) begin
             members[level] = LevelSets[layer_q.modulation][m][value][level] ?
-                layer_min_q[axis][level] : MetricMax;
+                layer_min_q[axis][level] : FinalMax;
           end
           for (int unsigned quarter = 0; quarter < 4; quarter++) begin
             quarter_min_q[axis][m][value][quarter] <= min4(members[4*quarter+:4]);
@@ -374,19 +373,6 @@ module vol_llr_out
     end
   end
 
-  // Keep the a priori byte only while the minimum of the value that it disfavours
-  // is below the ceiling. That minimum carries the bit's own prior cost, which
-  // saturation can cut short at the ceiling.
-  always_ff @(posedge clk_i) begin
-    logic [MetricW-1:0] carry;
-    for (int unsigned axis = 0; axis < 2; axis++) begin
-      for (int unsigned m = 0; m < 4; m++) begin
-        carry = bit_info_q[1].la[2*m+axis][LlrW-1] ? bit_min_q[axis][m][0] : bit_min_q[axis][m][1];
-        subtract_q[0][axis][m] <= (carry != MetricMax);
-      end
-    end
-  end
-
   // Multiply by K_out in two halves
   always_ff @(posedge clk_i) begin
     logic signed [MinDiffW-1:0] delta;
@@ -399,18 +385,17 @@ module vol_llr_out
         part_q[axis][m][0] <= $signed({1'b0, delta[DeltaLowW-1:0]}) * gain;
       end
     end
-    subtract_q[1] <= subtract_q[0];
   end
 
-  // Round by 18 bits and subtract the kept a priori byte in the same sum
+  // Round by 18 bits and subtract the a priori byte in the same sum
   always_ff @(posedge clk_i) begin
-    logic signed [LlrW-1:0] la;
+    logic signed [SumW-1:0] la;
     logic signed [SumW-1:0] sum;
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
-        la = subtract_q[1][axis][m] ? bit_info_q[3].la[2*m+axis] : '0;
+        la = SumW'($signed(bit_info_q[3].la[2*m+axis]));
         sum = (SumW'($signed(part_q[axis][m][1])) <<< DeltaLowW) +
-            SumW'($signed(part_q[axis][m][0])) + SumW'(1 << 17) - (SumW'(la) <<< 18);
+            SumW'($signed(part_q[axis][m][0])) + SumW'(1 << 17) - (la <<< 18);
         value_q[axis][m] <= ValueW'(sum >>> 18);
       end
     end
@@ -694,7 +679,7 @@ module vol_llr_out
   else $error("vol_llr_out: layer lost between the quarter and bit minima");
 
   // The two values of every used axis bit together cover the used levels
-  logic [1:0][3:0][MetricW-1:0] least_either;
+  logic [1:0][3:0][FinalW-1:0] least_either;
   always_comb begin
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned m = 0; m < 4; m++) begin
@@ -711,13 +696,14 @@ module vol_llr_out
     end
   end
 
-  // A bit whose a priori byte is dropped never leans against that byte
-  for (genvar axis = 0; axis < 2; axis++) begin : g_drop_axis
-    for (genvar m = 0; m < 4; m++) begin : g_drop_bit
+  // Every used level of a layer has a present path
+  logic [4:0] used_levels;
+  assign used_levels = levels_per_axis(layer_q.modulation);
+  for (genvar axis = 0; axis < 2; axis++) begin : g_used_axis
+    for (genvar level = 0; level < MaxLevels; level++) begin : g_used_level
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       bit_valid_q[2] && !subtract_q[0][axis][m] && delta_q[axis][m] != '0
-                       |-> delta_q[axis][m][MinDiffW-1] == bit_info_q[2].la[2*m+axis][LlrW-1])
-      else $error("vol_llr_out: axis %0d bit %0d kept no a priori byte off the ceiling", axis, m);
+                       layer_valid_q && level < used_levels |-> layer_min_q[axis][level] != FinalMax)
+      else $error("vol_llr_out: axis %0d level %0d of a layer has no metric", axis, level);
     end
   end
 

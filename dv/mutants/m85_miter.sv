@@ -8,12 +8,12 @@ module m85_miter
     input logic final_valid_i,
     input vol_pass_t final_pass_i,
     input vol_llr_ctx_t final_ctx_i,
-    input logic [MaxLevels-1:0][MetricW-1:0] final_metric_i,
+    input logic [MaxLevels-1:0][FinalW-1:0] final_metric_i,
     input logic lin_valid_i,
     input vol_llr_ctx_t lin_ctx_i,
     input logic [LayerW-1:0] lin_layer_i,
     input logic lin_last_i,
-    input logic [1:0][MaxLevels-1:0][MetricW-1:0] lin_minima_i,
+    input logic [1:0][MaxLevels-1:0][FinalW-1:0] lin_minima_i,
     input logic prior_valid_i,
     input logic [DataW-1:0] prior_i,
     input logic beat_ready_i,
@@ -44,7 +44,7 @@ module m85_miter
     vol_llr_ctx_t ctx;
     logic [LayerW-1:0] layer;
     logic last;
-    logic [1:0][MaxLevels-1:0][MetricW-1:0] minima;
+    logic [1:0][MaxLevels-1:0][FinalW-1:0] minima;
   } lin_layer_t;
 
   lin_layer_t lin;
