@@ -168,9 +168,9 @@ uplevel #0 {
     [bus_rows meta_o drive_meta_i 16] \
     [bus_rows select_meta_i select_meta_o 16] \
     [bus_rows select_surv_i select_surv_o 608] \
-    [bus_rows pass_o drive_pass_i 1176] \
+    [bus_rows pass_o drive_pass_i 1177] \
     [bus_rows llr_ctx_o llr_ctx_i 1488]]
-  set search_array_lanes [lane_groups $lanes {{lane_o drive_lane_i 87} {absent_o drive_absent_i 1}}]
+  set search_array_lanes [lane_groups $lanes {{lane_o drive_lane_i 89} {absent_o drive_absent_i 1}}]
 
   # Top to search, top first. Each input that the top also passes on to the
   # sweep has the output beside it, so that the two pins meet at the edge.
@@ -191,14 +191,14 @@ uplevel #0 {
   # Top to array, top first
   set top_array_head [concat \
     [list {sweep_pass_valid_i sweep_pass_valid_i}] \
-    [bus_rows sweep_pass_i sweep_pass_i 1176] \
+    [bus_rows sweep_pass_i sweep_pass_i 1177] \
     [bus_rows sweep_ctx_i sweep_ctx_i 93]]
-  set top_array_lanes [lane_groups $lanes {{sweep_lane_i sweep_lane_i 87} {res_metric_o res_metric_o 20}
-    {final_metric_o final_metric_o 20}}]
-  set top_array_above [concat [lone_rows res_valid_o 1] [bus_rows res_pass_o res_pass_o 1176]]
+  set top_array_lanes [lane_groups $lanes {{sweep_lane_i sweep_lane_i 89} {res_metric_o res_metric_o 22}
+    {final_metric_o final_metric_o 22}}]
+  set top_array_above [concat [lone_rows res_valid_o 1] [bus_rows res_pass_o res_pass_o 1177]]
   set top_array_below [concat \
     [list {final_valid_o final_valid_o} {recover_valid_o recover_valid_o}] \
-    [bus_rows final_pass_o final_pass_o 1176] \
+    [bus_rows final_pass_o final_pass_o 1177] \
     [bus_rows final_ctx_o final_ctx_o 93] \
     [bus_rows recover_jseq_o recover_jseq_o 4] \
     [bus_rows recover_count_o recover_count_o 10]]
