@@ -285,9 +285,10 @@ Weaknesses
        ceiling (Architecture, LLR output), but it can still move with the a
        priori LLRs of the other bits, which reach the shared minima through
        the same saturated sums. ``prior_ceiling`` compares each job with and
-       without a priori input and holds the bits for which the model itself
-       differs between the two runs to the model alone. In trellis mode one
-       QPSK bit of the far-sample job moves from 0 to 4, and at two layers
+       without a priori input and, in exact and trellis mode, holds the bits
+       for which the model itself differs between the two runs to the model
+       alone. In trellis mode one QPSK bit of the far-sample job moves from 0
+       to 4, and at two layers
        and 256-QAM the comparison is not made at all (``dv/test_plan.rst``).
    * - Saturation of the cumulative counters
      - The 32-bit counters saturate at 0xFFFFFFFF. That takes 2^32 events,

@@ -93,8 +93,10 @@
       if (plain == 0) zero++;
       if (gap > worst) worst = gap;
 
-      // Skip a bit that the model itself moves, because the design is held to the model there
-      if (tolerance >= 0 && abs_int(model_extrinsic - model_plain) > tolerance) begin
+      // Skip a bit that the model itself moves, because the design is held to the model there.
+      // Linear mode keeps a minimum per axis, so no other QPSK bit reaches a bit there.
+      if (tolerance >= 0 && with_prior.mode != 2 &&
+          abs_int(model_extrinsic - model_plain) > tolerance) begin
         if (model_differ < 4) begin
           $display("[%0d] %s: the model moves RE %0d bit %0d from %0d to %0d at a priori byte %0d",
                    cycle, name, i / with_prior.q, i % with_prior.q, model_plain, model_extrinsic,
