@@ -51,7 +51,24 @@ Features not built
 Failing tests
 -------------
 
-No test is listed as failing (``dv/known_failures.txt`` holds no entry).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``tb_prior_own``, ``tb_top_verilator_prior_own``
+     - The Architecture document (Lanes, Exact mode, Linear mode, LLR
+       output) keeps the reference layer's costs out of the metric ceiling
+       and always subtracts the a priori byte, so a bit's output does not
+       depend on its own byte beyond rounding. The RTL and the model add the
+       costs to the parent and distance in one saturated sum, saturate the
+       linear distance plus the prior, and skip the subtraction where the
+       carrying minimum is at the ceiling, so the ceiling can cut part of a
+       bit's own prior cost. At the test's seed the bit moves by more than 1
+       in 262 of 912 REs in exact mode, 103 of 1,008 in trellis mode and 136
+       of 720 in linear mode, by up to 126, 123 and 120, in both simulators.
+       The design equals the model in every byte.
 
 Missed targets
 --------------

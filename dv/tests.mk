@@ -5,7 +5,7 @@ comma := ,
 UNIT_BENCHES := tb_dma tb_lanes tb_lanes64 tb_trellis tb_trellis64 tb_select tb_select64 tb_chol tb_chbuf \
 	tb_whiten
 TOP_VL_TESTS := outer_points malformed_timing trellis_jobs trellis_shapes trellis_invariant linear whiten stress faults \
-	dense prior_ceiling end_order mode_history
+	dense prior_ceiling prior_own end_order mode_history
 
 # The lane-array benches at 256 lanes run in Verilator outside make test, because
 # the simulator runs them at that size and Verilator at 64 lanes
@@ -15,7 +15,7 @@ COV_BENCHES := $(VL_BENCHES)
 UNIT_TESTS := $(UNIT_BENCHES:%=%_sim) $(VL_BENCHES:%=%_verilator) chol_accuracy
 TOP_TESTS := tb_top_sim tb_top_random tb_throughput tb_short_streams tb_outer_points tb_malformed_timing tb_trellis_jobs \
 	tb_trellis_shapes tb_trellis_invariant tb_trellis_throughput tb_linear_sim tb_whiten tb_stress tb_faults tb_dense \
-	tb_recoveries_wide tb_prior_ceiling tb_end_order tb_mode_history tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%)
+	tb_recoveries_wide tb_prior_ceiling tb_prior_own tb_end_order tb_mode_history tb_top_verilator $(TOP_VL_TESTS:%=tb_top_verilator_%)
 ALL_TESTS := reg_header test_model python_checks factor_bound review_cases $(UNIT_TESTS) $(TOP_TESTS) mutants
 
 # Run one test command into its log and record the exit status and the wall
@@ -159,8 +159,9 @@ $(eval $(call top_test,tb_faults,$$(SEED),+test=faults))
 $(eval $(call top_test,tb_dense,$$(SEED),+test=dense))
 $(eval $(call top_test,tb_recoveries_wide,$$(SEED),+test=recoveries_wide))
 
-# A priori input at the metric ceiling, and job ends at fixed memory timing
+# A priori input at the metric ceiling and of one bit alone, and job ends at fixed memory timing
 $(eval $(call top_test,tb_prior_ceiling,7,+test=prior_ceiling))
+$(eval $(call top_test,tb_prior_own,17,+test=prior_own))
 $(eval $(call top_test,tb_end_order,11,+test=end_order))
 $(eval $(call top_test,tb_mode_history,13,+test=mode_history))
 
@@ -231,12 +232,13 @@ $(eval $(call top_test_verilator,stress,$$(SEED),+test=stress))
 $(eval $(call top_test_verilator,faults,$$(SEED),+test=faults))
 $(eval $(call top_test_verilator,dense,$$(SEED),+test=dense))
 $(eval $(call top_test_verilator,prior_ceiling,7,+test=prior_ceiling))
+$(eval $(call top_test_verilator,prior_own,17,+test=prior_own))
 $(eval $(call top_test_verilator,end_order,11,+test=end_order))
 $(eval $(call top_test_verilator,mode_history,13,+test=mode_history))
 
 test-top: t-tb_top-sim t-tb_top-random t-tb-throughput t-tb-short-streams t-tb-outer-points t-tb-malformed-timing \
 	t-tb-trellis-jobs t-tb-trellis-shapes t-tb-trellis-invariant t-tb-trellis-throughput t-tb_linear-sim \
-	t-tb-whiten t-tb-stress t-tb-faults t-tb-dense t-tb-recoveries-wide t-tb-prior-ceiling t-tb-end-order \
+	t-tb-whiten t-tb-stress t-tb-faults t-tb-dense t-tb-recoveries-wide t-tb-prior-ceiling t-tb-prior-own t-tb-end-order \
 	t-tb-mode-history t-tb_top-verilator \
 	$(foreach t,$(TOP_VL_TESTS),t-tb_top-verilator-$(subst _,-,$(t)))
 

@@ -2165,6 +2165,7 @@ module tb
   `include "dv/tb/tb_whiten.svh"
   `include "dv/tb/tb_dense.svh"
   `include "dv/tb/tb_prior_ceiling.svh"
+  `include "dv/tb/tb_prior_own.svh"
   `include "dv/tb/tb_job_end.svh"
 
   // ---------------------------------------------------------------------------
@@ -2219,6 +2220,7 @@ module tb
         "recoveries_wide",
         "modes",
         "prior_ceiling",
+        "prior_own",
         "end_order",
         "mode_history"
     };
@@ -2286,6 +2288,7 @@ module tb
     if (selected("recoveries_wide")) test_recoveries_wide();
     if (selected("modes")) test_modes();
     if (selected("prior_ceiling")) test_prior_ceiling();
+    if (selected("prior_own")) test_prior_own();
     if (selected("end_order")) test_end_order();
     if (selected("mode_history")) test_mode_history();
 
