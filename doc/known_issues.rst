@@ -51,7 +51,24 @@ Features not built
 Failing tests
 -------------
 
-No test is listed as failing (``dv/known_failures.txt`` holds no entry).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``tb_prior_own``, ``tb_top_verilator_prior_own``
+     - The Architecture document (Lanes, Exact mode, Linear mode, LLR
+       output) keeps the reference layer's costs out of the metric ceiling
+       and always subtracts the a priori byte, so a bit's output does not
+       depend on its own byte beyond rounding. The RTL and the model add the
+       costs to the parent and distance in one saturated sum, saturate the
+       linear distance plus the prior, and skip the subtraction where the
+       carrying minimum is at the ceiling, so the ceiling can cut part of a
+       bit's own prior cost. At the test's seed the bit moves by more than 1
+       in 262 of 912 REs in exact mode, 103 of 1,008 in trellis mode and 136
+       of 720 in linear mode, by up to 126, 123 and 120, in both simulators.
+       The design equals the model in every byte.
 
 Missed targets
 --------------
@@ -285,9 +302,10 @@ Weaknesses
        ceiling (Architecture, LLR output), but it can still move with the a
        priori LLRs of the other bits, which reach the shared minima through
        the same saturated sums. ``prior_ceiling`` compares each job with and
-       without a priori input and holds the bits for which the model itself
-       differs between the two runs to the model alone. In trellis mode one
-       QPSK bit of the far-sample job moves from 0 to 4, and at two layers
+       without a priori input and, in exact and trellis mode, holds the bits
+       for which the model itself differs between the two runs to the model
+       alone. In trellis mode one QPSK bit of the far-sample job moves from 0
+       to 4, and at two layers
        and 256-QAM the comparison is not made at all (``dv/test_plan.rst``).
    * - Saturation of the cumulative counters
      - The 32-bit counters saturate at 0xFFFFFFFF. That takes 2^32 events,
