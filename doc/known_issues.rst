@@ -51,24 +51,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``tb_prior_own``, ``tb_top_verilator_prior_own``
-     - The Architecture document (Lanes, Exact mode, Linear mode, LLR
-       output) keeps the reference layer's costs out of the metric ceiling
-       and always subtracts the a priori byte, so a bit's output does not
-       depend on its own byte beyond rounding. The RTL and the model add the
-       costs to the parent and distance in one saturated sum, saturate the
-       linear distance plus the prior, and skip the subtraction where the
-       carrying minimum is at the ceiling, so the ceiling can cut part of a
-       bit's own prior cost. At the test's seed the bit moves by more than 1
-       in 262 of 912 REs in exact mode, 103 of 1,008 in trellis mode and 136
-       of 720 in linear mode, by up to 126, 123 and 120, in both simulators.
-       The design equals the model in every byte.
+No test is listed as failing (``dv/known_failures.txt`` holds no entry).
 
 Missed targets
 --------------
@@ -298,15 +281,30 @@ Weaknesses
        module that does signed arithmetic on such a field can meet the same
        fault, which only a test in both simulators shows.
    * - A priori input of other bits at the metric ceiling
-     - A bit's output does not depend on its own a priori LLR at the metric
-       ceiling (Architecture, LLR output), but it can still move with the a
-       priori LLRs of the other bits, which reach the shared minima through
-       the same saturated sums. ``prior_ceiling`` compares each job with and
-       without a priori input and, in exact and trellis mode, holds the bits
-       for which the model itself differs between the two runs to the model
-       alone. In trellis mode one QPSK bit of the far-sample job moves from 0
-       to 4, and at two layers
-       and 256-QAM the comparison is not made at all (``dv/test_plan.rst``).
+     - A bit's output does not depend on its own a priori LLR beyond
+       rounding (Architecture, LLR output), but it moves with the a priori
+       LLRs of the other bits, as max-log does, and where the ceiling of
+       2^20 - 1 cuts their costs it moves differently from an unsaturated
+       max-log. The ceiling keeps the costs of the reference layer whole
+       only. It can cut the costs of the layers before it in a trellis
+       survivor, the costs of the sliced layer at the depth-2 pass of exact
+       mode, and, in both, the other axis's costs of the same layer through
+       the distance. ``prior_ceiling`` compares each job with and without a
+       priori input. It holds every bit to the run without a priori input in
+       the one-layer QPSK jobs of linear mode, where each axis keeps its own
+       minima, and holds the bits for which the model moves to the model
+       alone in exact and trellis mode. At two layers and 256-QAM the
+       comparison is not made at all (``dv/test_plan.rst``). No bit of the
+       one-layer QPSK jobs moves (``make test``, ``tb_prior_ceiling``).
+   * - Own a priori LLR under the purge
+     - With ``PURGE_EN = 1`` the threshold ``T_t`` holds the reference
+       layer's prior cost at the nearest symbol, and a shared step takes the
+       larger threshold of its pair, so a bit's own a priori LLR can change
+       which paths are purged and move its output (Architecture, LLR
+       output). The model's self-test with the purge on (trellis, ``NT`` 2 to
+       4, far samples and clamped noise levels) moves 36 of 6,480 outputs by
+       more than 1, by up to 58 (``make test``, ``test_model``). ``prior_own`` runs its trellis jobs with the
+       purge off, where no output moves by more than 1.
    * - Saturation of the cumulative counters
      - The 32-bit counters saturate at 0xFFFFFFFF. That takes 2^32 events,
        so no test reaches it, and the saturation rests on reading
