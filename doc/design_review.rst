@@ -540,12 +540,10 @@ open until it runs.
        ceiling. The bit's own prior cost was lost in the saturated sum, both
        minima read ``2^20 - 1``, and the output became ``-L_A``, the negation
        of the decoder's own belief, in exact, trellis and linear mode.
-     - The a priori byte is subtracted only while the minimum of the bit
-       value that it disfavours, which carries the bit's own prior cost, is
-       below the ceiling (Architecture, LLR output). The reference model
-       follows the same rule.
-     - ``prior_ceiling`` and ``stress`` in both simulators, and the model's
-       self-test of the rule.
+     - The rule that dropped the subtraction where the carrying minimum was
+       at the ceiling was replaced by the metrics of R8-1, which keep the
+       bit's own prior cost whole.
+     - ``prior_ceiling`` and ``stress`` in both simulators.
    * - R7-2
      - medium
      - In a stream of ten short jobs (``NT`` 1, QPSK, NSC 24, NSYM 2) the
@@ -590,3 +588,42 @@ open until it runs.
        waiver names the released reset alone, and ``make lint`` runs the
        layout build once more without assertions and without the waiver.
      - ``make lint``.
+   * - R8-1
+     - high
+     - Where the metric ceiling cut only part of a bit's own prior cost, the
+       part that fitted reached the output. In a job of ``NT`` 1, ``NR`` 2,
+       QPSK, exact mode, covariance diagonal 1000 and samples (20900, 12500)
+       and (3700, -5600) at ``LLR_SCALE`` 128, bit 1 gave 42 and -41 for its
+       own a priori bytes of +100 and -100 in place of 0, and a byte of +60
+       on bit 0 erased its channel evidence of -41. The lanes and linear mode
+       added the costs and the distance in one saturated sum, and the rule of
+       R7-1 could only drop the whole prior.
+     - The ceiling cuts the distance and the parent's distance only. The
+       lanes add the costs of the layer after the ceiling, and the depth-2
+       pass of exact mode adds its parent after it, so lane and final metrics
+       are 22 bits (``FinalW``). Trellis survivors take the lane metric
+       saturated at ``2^20 - 1``, which keeps their ranking and purge as they
+       were. Linear mode adds the prior after saturating the distance, no
+       cost entry can saturate, and the output stage subtracts every
+       ``la_b`` (Architecture, Lanes, Exact mode, Last depth, Linear mode,
+       LLR output). The lane compares its sum with a ceiling register in
+       place of a constant, so no stage and no adder after the compare was
+       added. The reference model follows the same rules.
+     - ``prior_own`` in both simulators, the model's self-test of a bit's
+       own byte alone in every mode, ``tb_lanes``, ``tb_trellis`` and
+       ``tb_select``.
+   * - R8-2
+     - medium
+     - The model's self-test of R8-1 with the purge on (trellis, ``NT`` 2 to
+       4) moved 36 of 6,480 outputs by more than 1 with a bit's own byte, by
+       up to 58. The purge threshold ``T_t`` is the metric of the
+       nearest-symbol vector and holds the reference layer's prior cost, and a
+       shared step takes the larger threshold of its pair, so a bit's own
+       prior can change which paths are purged.
+     - Not changed. The threshold is the one that the purge of the trellis
+       search defines, and leaving the reference layer's costs out of it
+       would not cover a shared step, whose partner ordering holds them at an
+       earlier depth. Architecture, LLR output, states the exception, and the
+       known issues list it.
+     - The model's self-test prints the purge-on figures. ``prior_own`` runs
+       its trellis jobs with the purge off.

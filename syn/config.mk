@@ -58,7 +58,7 @@ endif
 # multiple of every track pitch up to M7, so that the pins of layout_pins.tcl
 # meet the pins that face them and miss the straps of either grid.
 ifneq ($(filter $(DESIGN_NAME),$(PARTITION_DESIGNS)),)
-  PARTITION_BLOCK_HEIGHT := 587.52
+  PARTITION_BLOCK_HEIGHT := 604.80
   PARTITION_HEIGHT := $(PARTITION_BLOCK_HEIGHT)
   PARTITION_MARGIN := 17.28
   PARTITION_GAP := 11.52
