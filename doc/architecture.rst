@@ -1452,9 +1452,9 @@ a parent metric, a partial sum ``part`` (S19.10, complex) and the level pair
 
 The pass flag ``keep_parent`` is 1 for the depth-2 pass of exact mode only,
 whose parent already holds the reference layer's cost (Exact mode). In both
-forms the ceiling cuts the distance and the parent's distance, never the
-costs of the layer that gives the LLRs, so a final metric holds the whole
-cost of each of its reference layer's bits. A metric is below ``2^22 - 1``:
+forms the ceiling can cut the distances and the costs of the other layers,
+but never the costs of the reference layer, which gives the LLRs, so a final
+metric holds the whole cost of each of its reference layer's bits. A metric is below ``2^22 - 1``:
 with ``keep_parent = 0`` it is at most ``2^20 - 1 + 2 (2^20 - 1)``, and with
 ``keep_parent = 1`` its parent is such a metric and the rest is below
 ``2^20``. An idle lane
@@ -1468,7 +1468,9 @@ case::
     metric = min(parent + cost + dist, 2^20 - 1 + (keep_parent ? parent : cost))
 
 which adds no adder to the third stage: its compare takes a register in
-place of a constant.
+place of a constant. The sum needs 23 bits, because a saturated distance of
+``2^21`` on a parent at the ceiling with the largest costs exceeds
+``2^22 - 1`` before the compare cuts it.
 
 A lane takes three cycles (``LaneLatency``). The first registers the lane
 input beside the pass tables, the second forms the saturated residuals, the
@@ -1830,9 +1832,10 @@ symbol lies in the state. They are ranked by the key
 
   (absent, metric, ``k``, sub-node)
 
-in ascending order, where absent is 0 for a present path and 1 otherwise, so
-a present path always ranks before an absent one and ties of metric resolve to
-the lower slot and then the lower sub-node. The state's ``Pd`` best paths in
+in ascending order, where absent is 0 for a present path and 1 otherwise,
+and metric is the lane metric saturated at ``2^20 - 1`` (Lanes), so a present
+path always ranks before an absent one and ties of metric resolve to the lower
+slot and then the lower sub-node. The state's ``Pd`` best paths in
 this order become slots ``s * Pd`` to ``s * Pd + Pd - 1`` of the next depth
 in rank order, where ``s`` is the state. A slot is present when its path was
 present and it is not purged.
@@ -1872,9 +1875,8 @@ Last depth
 ~~~~~~~~~~
 
 At the last depth of ordering ``t`` every one of the ``M`` symbols keeps the
-least lane metric of its present extended paths, whether purged or not. At
-every other depth a slot's metric is the lane metric saturated at
-``2^20 - 1`` (Lanes), and the ranking and the purge read that metric. Every
+least lane metric of its present extended paths, whether purged or not. A
+grid entry without a symbol (``jI >= L`` or ``jQ >= L``) reads ``2^22 - 1``. Every
 symbol has at least one present path, so every bit of the reference layer
 sees both hypotheses. These ``M`` metrics are the ordering's final metrics,
 indexed on the grid of Exact mode and reduced to LLRs as in LLR output.
@@ -2066,7 +2068,7 @@ cycles after its select result (``TrMacLatency``).
      - register file macros with one read and one write port
    * - ``grid_q``
      - ``vol_trellis_last``
-     - 256 x 20
+     - 256 x 22
      - Every pass of a last-depth step
      - registers
 
@@ -2224,18 +2226,21 @@ For each bit ``b`` of the layer, on axis I (``b`` even) or Q (``b`` odd)::
     x     = sign(x) (|x| >> CLIP_SHIFT)               when the RE is clipped
     llr   = 0 when layer l is erased, else min(max(x, -127), 127)
 
-The minima are ``FinalW`` wide, and a level with no metric (``j >= L``)
-reads ``2^22 - 1``. Every candidate whose bit ``b`` has the value that
+The minima are ``FinalW`` wide and taken over the levels ``j < L`` of the
+other axis, and a level with no metric (``j >= L``) reads ``2^22 - 1``.
+``delta`` takes 23 bits, the product ``delta * K_out`` 41 bits and ``x`` 23
+bits, so nothing saturates before the clamp to -127 .. 127. Every candidate whose bit ``b`` has the value that
 ``la_b`` disfavours carries the bit's own prior cost ``w_b`` whole in its
 final metric (Cost tables, Lanes, Exact mode, Linear mode), and no other
 candidate carries it, so ``delta`` holds ``w_b`` exactly with the sign of
 ``la_b``, and in max-log it cancels against ``la_b``. Apart from the
 rounding of ``w_b``, ``K_in`` and ``K_out``, every output is therefore
 independent of the bit's own a priori LLR in all three modes. The one
-exception is the purge of trellis mode (``PURGE_EN = 1``): its threshold
-``T_t`` is the metric of the nearest-symbol vector and holds the reference
-layer's prior cost at its nearest symbol, so a bit's own prior can change
-which paths are purged and, through them, its output.
+exception is the purge of trellis mode (``PURGE_EN = 1``). Its threshold
+``T_t`` is the metric of the nearest-symbol vector and holds the prior cost
+of every layer, and a shared step takes the larger threshold of its pair, so
+a bit's own prior can change which paths are purged and, through them, its
+output at ``NT >= 2``, and the ``RECOVERIES`` count at every ``NT``.
 
 The sweep and the trellis search deliver the final passes of one RE before
 any final pass of the next RE, in the order in which the REs left the cost
@@ -2340,9 +2345,9 @@ Rules for corner cases
 * The second ordering of a pair that shares depths also takes the floored
   pivots ``d`` of the shared depths from the first ordering.
 * A malformed job reports ``WORST_PIVOT = 0xFFFFFF``.
-* In exact mode with a priori input, the depth-2 lane adds the full cost of
-  the sliced layer (bias and prior), and the slice thresholds take the prior
-  part of the same cost table.
+* In exact mode with a priori input, the depth-2 lane adds the cost of the
+  sliced layer (bias and prior) under the ceiling, and the slice thresholds
+  take the prior part of the same cost table.
 * ``FLOORS`` counts an erased layer once per estimate, and ``ERASURES`` once
   per RE that uses the estimate.
 * The layer pivot uses the exact ``CQINV`` while the loading uses the rounded
@@ -2814,14 +2819,14 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - 64 of 64
    * - ``vol_trellis``
      - ``u_array.u_last.grid_q``
-     - 256 x 20
+     - 256 x 22
      - Every pass of a last-depth step, read by the final passes
      - registers
      - 0
      - -
    * - ``vol_trellis``
      - ``u_array.u_lanes`` lane inputs ``lane_q`` and pass tables ``tab_q``
-     - 256 x 87 and 4 x 1,160
+     - 256 x 89 and 4 x 1,161
      - Loaded every cycle
      - registers
      - 0
