@@ -26,7 +26,12 @@ AXI4 rules, and R5-2 from the factor checks. R6-1 to R6-5 came from the
 layouts and equivalence proofs of the units, and each fix was measured by the
 layout or proof that had failed. R7-1 to R7-5 came from runs of the
 released block at its ports and from a reading of its constraints and lint
-waivers. The tests named for R7-1 to R7-3 failed before their fixes. The table gives each failing
+waivers. The tests named for R7-1 to R7-3 failed before their fixes. R8-1
+came from a run of the block at its ports, and the change of the lane
+metrics that fixes it was reviewed from the requirements,
+``doc/architecture.rst`` and the model alone, with numbers from the model,
+which added R8-3 to R8-5. R8-2 came from the model's self-test of the
+change. The table gives each failing
 case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test named as "planned" does not exist yet, and its finding is
 open until it runs.
@@ -627,3 +632,33 @@ open until it runs.
        known issues list it.
      - The model's self-test prints the purge-on figures. ``prior_own`` runs
        its trellis jobs with the purge off.
+   * - R8-3
+     - medium
+     - The trellis sections did not say what a grid entry without a symbol
+       holds. With present final metrics above ``2^20 - 1``, an entry left at
+       the old fill of ``2^20 - 1`` would become a minimum of its row (one
+       QPSK case gives ``b0`` = -100 in place of 0).
+     - Architecture, Last depth, gives ``2^22 - 1`` for such an entry, and
+       LLR output takes the minima over the used levels. The stores tables
+       give the new widths of the grid and the lane inputs.
+     - ``prior_own`` (trellis QPSK and 16-QAM jobs with final metrics above
+       ``2^20 - 1``) in both simulators.
+   * - R8-4
+     - low
+     - The widths of the lane sum and of the output's ``delta``, product and
+       ``x`` were not given. The one-sum form of the lane needs 23 bits: a
+       saturated distance of ``2^21`` on a parent at the ceiling with the
+       largest costs exceeds ``2^22 - 1`` before the compare.
+     - Architecture, Lanes and LLR output, give the widths (23, 23, 41 and
+       23 bits).
+     - ``tb_lanes`` at 64 and 256 lanes, and the reading of the text.
+   * - R8-5
+     - low
+     - The purge exception named the LLRs only, though the own prior also
+       moves ``RECOVERIES`` at every ``NT``. The ranking on the saturated
+       metric was stated only under Last depth, and the corner-case rule
+       still said that the depth-2 lane adds the full cost of the sliced
+       layer.
+     - The exception, Survivor selection and the corner-case rule say what
+       the design does.
+     - The reading of the text.
