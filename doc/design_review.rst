@@ -651,7 +651,7 @@ open until it runs.
        largest costs exceeds ``2^22 - 1`` before the compare.
      - Architecture, Lanes and LLR output, give the widths (23, 23, 41 and
        23 bits).
-     - ``tb_lanes`` at 64 and 256 lanes, and the reading of the text.
+     - The reading of the text. No test drives a sum above ``2^22 - 1``.
    * - R8-5
      - low
      - The purge exception named the LLRs only, though the own prior also
