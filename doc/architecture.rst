@@ -3094,16 +3094,16 @@ and routes every net between them. The floorplan of the three is fixed in
    * - Part
      - Floorplan
    * - Search block
-     - 288.00 x 587.52 um. The macros stand in six columns in the left
+     - 288.00 x 604.80 um. The macros stand in six columns in the left
        200 um, back to back in pairs, each column in two stacks from the
        bottom and the top so that a band across the middle stays free of
        macros, with a 5 um halo in front of the pins, the pins of every column
        that faces left off the M5 tracks, and a placement density of 0.50.
        Routes up to M7.
    * - Array block
-     - 207.36 x 587.52 um, no macros. Routes up to M6.
+     - 207.36 x 604.80 um, no macros. Routes up to M6.
    * - Top
-     - 541.44 x 622.08 um. The blocks sit on a 17.28 um margin, the search
+     - 541.44 x 639.36 um. The blocks sit on a 17.28 um margin, the search
        block on the left, with a channel of 11.52 um between them. Routes up
        to M7 in the margin and the channel around the blocks.
 

@@ -21,6 +21,8 @@ module vol_trellis_lanes
   localparam int unsigned LaneStages = 3;
   localparam int unsigned GroupLanes = (Lanes < 64) ? Lanes : 64;
   localparam int unsigned Groups = Lanes / GroupLanes;
+  localparam int unsigned KeepLanes = (Lanes < 16) ? Lanes : 16;
+  localparam int unsigned KeepCopies = Lanes / KeepLanes;
 
   typedef struct packed {
     logic [3:0] slot;
@@ -37,13 +39,15 @@ module vol_trellis_lanes
     logic [1:0][CW-1:0] c;
     logic [MaxLevels-1:0][ProdW-1:0] ltab;
     logic [1:0][MaxLevels-1:0][MetricW-1:0] cost;
-    logic keep_parent;
   } lane_tab_t;
 
-  // Keep one copy of the tables and the keep flag per group, so that no table bit drives more
-  // than the lanes of a group. The attribute stops synthesis from joining the equal copies
-  // again.
+  // Keep one copy of the tables per group, so that no table bit drives more than the lanes of a
+  // group. The attribute stops synthesis from joining the equal copies again.
   (* keep *) lane_tab_t tab_q[Groups];
+
+  // Keep one copy of the keep flag per 16 lanes, because it selects every bit of each lane's
+  // ceiling and a copy per group of 64 lanes would drive over 3,000 pins
+  (* keep *) logic [KeepCopies-1:0] keep_parent_q;
 
   logic [LaneLatency-1:0] valid_q;
   pass_head_t head_q[LaneLatency];
@@ -57,13 +61,9 @@ module vol_trellis_lanes
   // Register the tables beside the lane inputs
   always_ff @(posedge clk_i) begin
     for (int group = 0; group < Groups; group++) begin
-      tab_q[group] <= '{
-          c: pass_i.c,
-          ltab: pass_i.ltab,
-          cost: pass_i.cost,
-          keep_parent: pass_i.keep_parent
-      };
+      tab_q[group] <= '{c: pass_i.c, ltab: pass_i.ltab, cost: pass_i.cost};
     end
+    keep_parent_q <= {KeepCopies{pass_i.keep_parent}};
   end
 
   // Evaluate every lane
@@ -75,7 +75,7 @@ module vol_trellis_lanes
         .c_i          (tab_q[lane/GroupLanes].c),
         .ltab_i       (tab_q[lane/GroupLanes].ltab),
         .cost_i       (tab_q[lane/GroupLanes].cost),
-        .keep_parent_i(tab_q[lane/GroupLanes].keep_parent),
+        .keep_parent_i(keep_parent_q[lane/KeepLanes]),
         .metric_o     (res_metric_o[lane])
     );
   end
@@ -124,6 +124,10 @@ module vol_trellis_lanes
   assign res_ctx_o   = ctx_q[LaneLatency-1];
 
 `ifndef SYNTHESIS
+  // Copies of the keep flag agree
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep_parent_q == {KeepCopies{keep_parent_q[0]}})
+  else $error("vol_trellis_lanes: copies of the keep flag differ");
+
   // Parents stay in the range of their pass, so that every present lane stays below FinalMax
   // A kept parent is a depth-1 metric of exact mode, at most MetricMax plus two costs.
   logic parent_in_range;
