@@ -1481,9 +1481,10 @@ from logic, and the lane owner (sweep or search) selects between them in
 front of the lanes. The lane input register behind that select is the only
 register of the lane inputs, so a pass returns its metrics three cycles after
 it leaves its unit. The tables ``c``, ``ltab`` and the costs are registered
-once for every 64 lanes, and every lane has its own register of the lane
-owner, so that no table bit or owner flag drives more than a few hundred
-pins. The selection tree, the last-depth folds and the partial sum update
+once for every 64 lanes, the pass flag ``keep_parent`` once for every 16
+lanes, because it selects every bit of a lane's ceiling, and every lane has
+its own register of the lane owner, so that no table bit or flag drives more
+than about a thousand pins. The selection tree, the last-depth folds and the partial sum update
 copy their step fields and valid flags the same way.
 
 The trellis drive prepares a pass in four stages: the step choice, the reads
@@ -2826,7 +2827,7 @@ the single-port shapes ``fakeram7_64x256``, ``256x256``, ``128x64``,
      - -
    * - ``vol_trellis``
      - ``u_array.u_lanes`` lane inputs ``lane_q`` and pass tables ``tab_q``
-     - 256 x 89 and 4 x 1,161
+     - 256 x 89 and 4 x 1,160
      - Loaded every cycle
      - registers
      - 0
