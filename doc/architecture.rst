@@ -2376,12 +2376,12 @@ before repair. ``tools/README.rst`` describes the reports behind the figures.
      - Slack, layout estimate (ps)
      - Slack, ideal clocks (ps)
    * - ``vol_top`` (``make synth``)
-     - 2,638,880
-     - 325,507
+     - 2,729,731
+     - 334,225
      - 159
-     - 446,579
-     - +20
-     - -457
+     - 456,915
+     - +47
+     - -370
    * - ``vol_csr``
      - 8,461
      - 2,315
@@ -2472,11 +2472,11 @@ array ends were padded and the large files split, which was not run again,
 and add up to 329,804 registers and 159 macros, the macro count of the full
 design. The full design of this version meets the register budget of 350,000
 and the macro budget of 160. Apart from the reset synchronizer's output, no
-net of the full design drives more than 1,756 pins before buffering, counted
+net of the full design drives more than 1,905 pins before buffering, counted
 through buffers and inverters. Replicated controls carry the ``keep``
 attribute, so that synthesis does not merge the copies. With ideal clocks the
-latest path of the full design runs through the products of the matched
-filter in ``vol_gram_mf``, from ``cp_q`` to ``mul_high_q``.
+latest path of the full design runs through the slice sums of the cost stage
+of ``vol_llr``, from ``u_slice.select1_q`` to ``u_slice.sum_q``.
 
 The issue of the factor ring starts from the registered copy of the next
 slot, which keeps the select of the Gram slots off the paths from the ring
@@ -2496,7 +2496,11 @@ into ``ltab_q``, and by the layout estimate from the step of
 ``vol_trellis_array`` holds the lanes, the selection, the last depth, the
 final passes, the side pipeline and the copies of the lane owner. The top
 level keeps the mode flags, the routing of the table lines and the inputs that
-it passes on to the sweep. The registers divide as follows.
+it passes on to the sweep. The registers divide as follows, on the version
+of the unit table above. The 22-bit lane metrics have since added, per lane,
+two bits of lane input, a 22-bit ceiling, one bit of base metric and two bits
+of metric, two bits per grid entry and fold key, and the copies of the keep
+flag.
 
 .. list-table:: Registers of ``vol_trellis`` by instance (``make synth-units``)
    :header-rows: 1
@@ -2882,7 +2886,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 0.3
+     - 0.7
      - proved
    * - ``vol_mon``
      - 19,196
@@ -2894,7 +2898,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 1.0
+     - 1.2
      - proved
    * - ``vol_seq``
      - 30,642
@@ -2906,7 +2910,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 1.2
+     - 1.1
      - proved
    * - ``vol_dma``
      - 55,748
@@ -2918,7 +2922,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 3.3
+     - 1.4
      - proved
    * - ``vol_ingest``
      - 177,837
@@ -2930,7 +2934,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 4.3
+     - 6.6
      - proved
    * - ``vol_gram``
      - 116,381
@@ -2942,7 +2946,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 3.5
+     - 3.2
      - proved
    * - ``vol_chol``
      - 170,738
@@ -2954,7 +2958,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 5.3
+     - 4.2
      - proved
    * - ``vol_chbuf``
      - 29,600
@@ -2966,7 +2970,7 @@ the final layout.
      - 0
      - 0
      - 0
-     - 1.9
+     - 1.7
      - proved
    * - ``vol_mf``
      - 220,430
@@ -2978,79 +2982,77 @@ the final layout.
      - 0
      - 0
      - 0
-     - 5.9
+     - 4.5
      - proved
    * - ``vol_llr``
-     - 264,780
+     - 274,179
      - 1
-     - 36,789
+     - 37,815
      - 43
-     - +324.3
-     - +7.6
+     - +245.7
+     - +13.1
      - 0
      - 0
      - 0
-     - 7.0
+     - 5.8
      - proved
    * - ``vol_sweep``
-     - 196,624
+     - 199,901
      - 26
-     - 31,244
-     - 33
-     - +175.0
-     - +12.6
+     - 31,656
+     - 34
+     - +250.7
+     - +1.9
      - 0
      - 0
      - 0
-     - 4.2
+     - 6.0
      - proved
    * - ``vol_trellis_search`` block
-     - 274,204
+     - 270,726
      - 48
-     - 53,608
-     - 32
-     - +506.1
-     - +8.6
+     - 53,545
+     - 31
+     - +455.9
+     - +8.1
      - 0
      - 0
      - 0
-     - 17.2
+     - 14.4
      - proved
    * - ``vol_trellis_array`` block
-     - 336,738
+     - 364,033
      - 0
-     - 42,990
-     - 36
-     - +333.6
-     - +11.1
+     - 45,972
+     - 38
+     - +365.4
+     - +1.9
      - 0
      - 0
      - 0
-     - 18.6
+     - 19.1
      - proved
    * - ``vol_trellis`` top
-     - 27,580
+     - 29,098
      - 2
-     - 293,677
+     - 302,373
      - 89
-     - +550.9
-     - +14.0
+     - +463.6
+     - +14.2
      - 0
      - 0
      - 0
-     - 3.7
+     - 3.5
      - proved
 
 A unit or block is proved where the equivalence checker ends with exit 0
 within its budget, with the registers of the two netlists free and
 the unknown values of the reference held free, so that the netlist must agree
 whatever they hold. The macros, and the blocks in the proof of the trellis
-top, are compared at their pins. Every unit and block was proved. The
-longest proofs took 20 minutes (``vol_ingest``), 11 minutes (``vol_llr``, on
-four threads with a budget of 3,600 s, where two threads had given no answer
-within 1,800 s), 8 minutes (``vol_mf``) and 7 minutes
-(``vol_trellis_search``). The trellis top, with both blocks as boxes, took
-seconds.
+top, are compared at their pins. Every unit and block was proved, each on
+two threads with a budget of 3,600 s. The longest proofs took about 15
+minutes (``vol_ingest``), 11 minutes (``vol_llr``) and 7 minutes
+(``vol_mf``). The trellis top, with both blocks as boxes, took seconds.
 
 Every unit shares the floorplan of ``syn/config.mk``: 40% core utilization,
 a placement density of 0.60 and a 2 um macro halo, which is the halo that
@@ -3078,7 +3080,7 @@ keyed on the unit name in the same file:
 * ``vol_sweep`` takes 30% utilization, because its 12,584 ports need a
   longer die edge than 40% gives.
 
-``vol_trellis`` holds 48 macros and, at 64 lanes, about 494,000 cells. Laid
+``vol_trellis`` holds 48 macros and, at 64 lanes, about 501,000 cells. Laid
 out as one block it did not route (design review R6-1), so it is laid out in
 parts. ``vol_trellis_search`` (the drive and the MAC array with all their
 stores) and ``vol_trellis_array`` (the lanes, the selection, the last depth

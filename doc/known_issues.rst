@@ -72,13 +72,13 @@ Missed targets
        but prep has no rate margin at one estimate per subcarrier, and any
        new gap in the estimate stream would show at once.
    * - CI time of ten minutes for ``lint``, ``test`` and ``elab``
-     - 26 min 26 s for the test command on two processors that no other
-       job used, while equivalence proofs and gate-level runs used the six
-       other processors of the machine, of which ``make test`` took 1,064 s
-       and ``make formal`` 440 s (``.ci/run``). The half hour is met there,
-       and the ten minutes for ``lint``, ``test`` and ``elab`` are missed by
-       the test step, which runs the testbenches in both simulators and the
-       mutants (371 s).
+     - 28 min 55 s for the test command on two processors that no other
+       job used, while layouts, synthesis, equivalence proofs and gate-level
+       runs used the six other processors of the machine, of which ``make
+       test`` took 1,218 s and ``make formal`` 426 s (``.ci/run``). The half
+       hour is met there, and the ten minutes for ``lint``, ``test`` and
+       ``elab`` are missed by the test step, which runs the testbenches in
+       both simulators and the mutants (370 s).
 
 Weaknesses
 ----------
@@ -158,17 +158,17 @@ Weaknesses
    * - Timing margin
      - Every unit synthesized alone meets 3,125 ps by the synthesis tool's
        layout estimate, with 2 to 802 ps to spare, and the full design meets it
-       with 11 ps (``make synth-units`` on an earlier version, ``make
+       with 47 ps (``make synth-units`` on an earlier version, ``make
        synth``). With ideal clocks and unbuffered wires before repair the worst
-       paths miss: in the full design by 543 ps in the scaling of the
-       whitening factors in ``vol_ingest_whiten_scale`` (``scale_shift_q`` to
-       ``scale_round_q``), and in the units alone, on the earlier version,
+       paths miss: in the full design by 370 ps in the slice sums of the cost
+       stage in ``vol_llr`` (``u_slice.select1_q`` to ``u_slice.sum_q``), and
+       in the units alone, on the earlier version,
        by 365 ps in ``vol_trellis``, 342 ps in
        ``vol_chol``, 297 ps in ``vol_sweep`` (from its input ``res_pass_i`` to
        its output ``lane_o``), 244 ps in ``vol_gram``, 242 ps in ``vol_llr``,
        212 ps in ``vol_mf``, 177 ps in ``vol_ingest``, 146 ps in ``vol_mon``
        and 117 ps in ``vol_seq``. After routing, every unit and trellis block
-       meets 3,125 ps at the slow corner, with 175 ps or more to spare
+       meets 3,125 ps at the slow corner, with 245 ps or more to spare
        (``make pnr``, table in ``doc/architecture.rst``), so these figures are
        not a timing verdict.
    * - Logic after a macro read in the sweep
