@@ -73,11 +73,17 @@ static uint32_t size_word(const job_args_t *a)
   return (uint32_t)a->nsc | ((uint32_t)a->nsym << 16);
 }
 
+/* Run a job with the given search shape and purge flag, returns the status code */
+static int run_search_job(const job_args_t *a, int u, int p, int purge_en)
+{
+  return vol_model_job(a->tag, shape_word(a) | ((uint32_t)purge_en << 21), (uint32_t)u | ((uint32_t)p << 8),
+                       size_word(a), (uint32_t)a->llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
+                       a->status_addr, a->pivot_floor, a->n0_floor, 0x400, a->clip_level, a->clip_shift, 0);
+}
+
 static int run_job(const job_args_t *a)
 {
-  return vol_model_job(a->tag, shape_word(a), 0, size_word(a), (uint32_t)a->llr_scale, CH_BASE, GRP_BASE, Y_BASE,
-                       LA_BASE, LLR_BASE, a->status_addr, a->pivot_floor, a->n0_floor, 0x400, a->clip_level,
-                       a->clip_shift, 0);
+  return run_search_job(a, 0, 0, 0);
 }
 
 static void wr16(uint64_t addr, int v)
@@ -733,6 +739,21 @@ static double gauss(void)
   return sqrt(-2.0 * log(u1)) * cos(2.0 * 3.14159265358979 * u2);
 }
 
+/* Draw the channel entries of one subcarrier with parts of deviation amp / sqrt(2), and write them */
+static void put_random_channel(const job_args_t *a, int sc, double amp, double h[4][4][2])
+{
+  int r;
+  int l;
+  for (r = 0; r < a->nr; r++) {
+    for (l = 0; l < a->nt; l++) {
+      h[r][l][0] = floor(gauss() * amp / sqrt(2.0) + 0.5);
+      h[r][l][1] = floor(gauss() * amp / sqrt(2.0) + 0.5);
+      wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[r][l][0],
+              (int)h[r][l][1]);
+    }
+  }
+}
+
 static void test_float_agreement(void)
 {
   job_args_t a;
@@ -1191,14 +1212,7 @@ static int trellis_job(const job_args_t *a, int u, int p, int purge_en, double s
   put_group(0, (int)(n0 / 256.0 + 0.5), 0, 8);
   vol_mem_wr(GRP_BASE + 33, 0);
   for (sc = 0; sc < a->nsc; sc++) {
-    for (r = 0; r < a->nr; r++) {
-      for (l = 0; l < a->nt; l++) {
-        h[sc][r][l][0] = floor(gauss() * TRELLIS_AMP / sqrt(2.0) + 0.5);
-        h[sc][r][l][1] = floor(gauss() * TRELLIS_AMP / sqrt(2.0) + 0.5);
-        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[sc][r][l][0],
-                (int)h[sc][r][l][1]);
-      }
-    }
+    put_random_channel(a, sc, TRELLIS_AMP, h[sc]);
     for (sym = 0; sym < a->nsym; sym++) {
       int a_i[4];
       int a_q[4];
@@ -1219,9 +1233,7 @@ static int trellis_job(const job_args_t *a, int u, int p, int purge_en, double s
       }
     }
   }
-  return vol_model_job(a->tag, shape_word(a) | ((uint32_t)purge_en << 21), (uint32_t)u | ((uint32_t)p << 8),
-                       size_word(a), (uint32_t)a->llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
-                       a->status_addr, a->pivot_floor, a->n0_floor, 0x400, a->clip_level, a->clip_shift, 0);
+  return run_search_job(a, u, p, purge_en);
 }
 
 /* Max-log LLRs of one RE in double precision over every vector, llr[NT*q] */
@@ -1377,9 +1389,7 @@ static void test_trellis_job(void)
     vol_exp_rd_block(LLR_BASE, search, (uint64_t)total);
     vol_exp_clear();
     vol_model_set_exhaustive(1);
-    code_every = vol_model_job(a.tag, shape_word(&a), (uint32_t)cases[n][2] | ((uint32_t)cases[n][3] << 8),
-                               size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
-                               a.status_addr, a.pivot_floor, a.n0_floor, 0x400, a.clip_level, a.clip_shift, 0);
+    code_every = run_search_job(&a, cases[n][2], cases[n][3], 0);
     vol_model_set_exhaustive(0);
     for (i = 0; i < total; i++) {
       differ += vol_exp_rd(LLR_BASE + (uint64_t)i) != search[i];
@@ -2450,14 +2460,7 @@ static void whiten_job_fill(const job_args_t *a, double amp, double m[4][4][2], 
 
   for (sc = 0; sc < a->nsc; sc++) {
     double h[4][4][2];
-    for (r = 0; r < a->nr; r++) {
-      for (l = 0; l < a->nt; l++) {
-        h[r][l][0] = floor(gauss() * amp / sqrt(2.0) + 0.5);
-        h[r][l][1] = floor(gauss() * amp / sqrt(2.0) + 0.5);
-        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[r][l][0],
-                (int)h[r][l][1]);
-      }
-    }
+    put_random_channel(a, sc, amp, h);
     for (sym = 0; sym < a->nsym; sym++) {
       double z[4][2];
       int a_i[4];
@@ -2745,14 +2748,7 @@ static void prior_fill(const job_args_t *a, int kind)
   }
 
   for (sc = 0; sc < a->nsc; sc++) {
-    for (r = 0; r < a->nr; r++) {
-      for (l = 0; l < a->nt; l++) {
-        h[sc][r][l][0] = floor(gauss() * amp / sqrt(2.0) + 0.5);
-        h[sc][r][l][1] = floor(gauss() * amp / sqrt(2.0) + 0.5);
-        wr_cplx(CH_BASE + (uint64_t)sc * entry_bytes(a) + (uint64_t)(l * a->nr + r) * 4, (int)h[sc][r][l][0],
-                (int)h[sc][r][l][1]);
-      }
-    }
+    put_random_channel(a, sc, amp, h[sc]);
   }
 
   for (sym = 0; sym < a->nsym; sym++) {
@@ -2791,9 +2787,7 @@ static int prior_run(const job_args_t *a, int u, int p, int purge_en, const int8
     vol_mem_wr(LA_BASE + (uint64_t)i, (uint8_t)la[i]);
   }
   vol_exp_clear();
-  code = vol_model_job(a->tag, shape_word(a) | ((uint32_t)purge_en << 21), (uint32_t)u | ((uint32_t)p << 8),
-                       size_word(a), (uint32_t)a->llr_scale, CH_BASE, GRP_BASE, Y_BASE, LA_BASE, LLR_BASE,
-                       a->status_addr, a->pivot_floor, a->n0_floor, 0x400, a->clip_level, a->clip_shift, 0);
+  code = run_search_job(a, u, p, purge_en);
   linear_read(a, llr);
   return code;
 }
@@ -2895,9 +2889,7 @@ static void test_prior_filed(void)
       vol_mem_wr(LA_BASE + (uint64_t)sc * 2, (uint8_t)bytes[sc % 5][0]);
       vol_mem_wr(LA_BASE + (uint64_t)sc * 2 + 1, (uint8_t)bytes[sc % 5][1]);
     }
-    code = vol_model_job(a.tag, shape_word(&a), 4 | (1 << 8), size_word(&a), (uint32_t)a.llr_scale, CH_BASE, GRP_BASE,
-                         Y_BASE, LA_BASE, LLR_BASE, a.status_addr, a.pivot_floor, a.n0_floor, 0x400, a.clip_level,
-                         a.clip_shift, 0);
+    code = run_search_job(&a, 4, 1, 0);
     linear_read(&a, llr);
 
     /* Compare the bit that carries each nonzero byte with RE 0, whose bytes are 0 */
